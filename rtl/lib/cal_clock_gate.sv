@@ -1,0 +1,29 @@
+// Integrated clock gate wrapper
+module cal_clock_gate (
+    input  logic clk,
+    input  logic enable,
+    input  logic test_enable,
+    output logic gated_clk
+);
+
+`ifdef CAL_ASAP7_CELLS
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (clk),
+      .ENA (enable),
+      .SE  (test_enable),
+      .GCLK(gated_clk)
+  );
+`else
+  // Latch open while the clock is low, then a plain AND, so gated flops see no delta-cycle skew
+  logic enable_latched;
+
+  always_latch begin
+    if (!clk) begin
+      enable_latched = enable || test_enable;
+    end
+  end
+
+  assign gated_clk = clk && enable_latched;
+`endif
+
+endmodule

@@ -1,0 +1,17 @@
+rtl/cal_pkg.sv
+rtl/cal_regs_pkg.sv
+rtl/lib/cal_fifo.sv
+rtl/lib/cal_ram_1p.sv
+rtl/lib/cal_ram_1r1w.sv
+rtl/lib/cal_clock_gate.sv
+rtl/lib/cal_reset_sync.sv
+rtl/store/cal_cfg_store.sv
+rtl/calendar/cal_calendar.sv
+rtl/hash/cal_hash.sv
+rtl/tracker/cal_tracker.sv
+rtl/budget/cal_budget.sv
+rtl/emitter/cal_emitter.sv
+rtl/feedback/cal_feedback.sv
+rtl/cal_power.sv
+rtl/cal_top.sv
+rtl/cal_reduced.sv

@@ -6,6 +6,9 @@ rtl/lib/cal_ram_1r1w.sv
 rtl/lib/cal_clock_gate.sv
 rtl/lib/cal_reset_sync.sv
 rtl/store/cal_cfg_store.sv
+rtl/calendar/cal_tick_queue.sv
+rtl/calendar/cal_occasion_eval.sv
+rtl/calendar/cal_plan_issue.sv
 rtl/calendar/cal_calendar.sv
 rtl/hash/cal_hash.sv
 rtl/tracker/cal_tracker.sv

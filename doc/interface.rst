@@ -145,8 +145,9 @@ is common or the cell is not skipping.
 In the flagship build a cell *d* is scheduled by *c* when *d* is configured with ``scheduled`` = 1
 and ``sched_cell`` = *c*. For each user-specific set *k* of *c* that is on time, carrier *d* joins
 when set *k* of *d* is enabled, *d* was active when *c*'s tick was accepted, the group mask of *d*'s
-set *k* contains *d*'s current group, and *d* is not skipping. The group and skip state used for
-every carrier is the state at the acceptance of *c*'s tick. A scheduled cell's own set rows supply
+set *k* contains *d*'s current group, and *d* is not skipping. For *d* these are the group and skip state
+captured at *d*'s own latest tick accepted before *c*'s tick (step 4 of the feedback steps below). A
+cell that has not ticked since reset is in group 0 and not skipping. A scheduled cell's own set rows supply
 only the enable, group mask, M values and DCI sizes, and everything else comes from set *k* of the
 scheduling cell. Common sets never have other carriers.
 

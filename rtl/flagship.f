@@ -14,6 +14,9 @@ rtl/hash/cal_hash.sv
 rtl/tracker/cal_tracker.sv
 rtl/budget/cal_budget.sv
 rtl/emitter/cal_emitter.sv
+rtl/feedback/cal_fb_cell.sv
+rtl/feedback/cal_fb_counter.sv
+rtl/feedback/cal_fb_regs.sv
 rtl/feedback/cal_feedback.sv
 rtl/cal_power.sv
 rtl/cal_top.sv

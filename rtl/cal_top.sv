@@ -231,7 +231,7 @@ module cal_top #(
   logic wake_feedback;
 
   assign apb_to_feedback = psel && cal_regs_pkg::is_feedback_addr(paddr);
-  assign wake_store = psel || cal_row_req_valid || swap_req_valid;
+  assign wake_store = psel || cal_row_req_valid || bud_row_req_valid_masked || swap_req_valid;
   assign wake_hash = y_valid;
   assign wake_budget = plan_valid;
   assign wake_feedback = tick_valid || res_tvalid || apb_to_feedback || feedback_wake_pending;

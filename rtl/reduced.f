@@ -1,15 +1,28 @@
 rtl/cal_pkg.sv
 rtl/cal_regs_pkg.sv
+rtl/hash/cal_hash_pkg.sv
 rtl/lib/cal_fifo.sv
 rtl/lib/cal_ram_1p.sv
 rtl/lib/cal_ram_1r1w.sv
 rtl/lib/cal_clock_gate.sv
 rtl/lib/cal_reset_sync.sv
+rtl/store/cal_store_variants.sv
+rtl/store/cal_store_table.sv
+rtl/store/cal_store_validate.sv
+rtl/store/cal_store_swap.sv
+rtl/store/cal_store_apb.sv
 rtl/store/cal_cfg_store.sv
 rtl/calendar/cal_tick_queue.sv
 rtl/calendar/cal_occasion_eval.sv
 rtl/calendar/cal_plan_issue.sv
 rtl/calendar/cal_calendar.sv
+rtl/hash/cal_serial_divider.sv
+rtl/hash/cal_level_setup.sv
+rtl/hash/cal_cand_setup.sv
+rtl/hash/cal_cand_stream.sv
+rtl/hash/cal_mod_mult.sv
+rtl/hash/cal_y_datapath.sv
+rtl/hash/cal_y_unit.sv
 rtl/hash/cal_hash.sv
 rtl/tracker/cal_tracker.sv
 rtl/budget/cal_budget.sv

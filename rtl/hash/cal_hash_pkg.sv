@@ -1,0 +1,48 @@
+// Widths and records shared inside the hash engine
+package cal_hash_pkg;
+
+  import cal_pkg::*;
+
+  // Y arithmetic
+  localparam int unsigned MulW = HashW + 2;
+  localparam int unsigned ExpW = SlotW + 1;
+  localparam int unsigned MaxSlotsPerFrame = 80;
+
+  // Start arithmetic, signed, holds up to 2 * 256 + 1 and -256
+  localparam int unsigned CandW = NCceW + 2;
+  localparam int unsigned SpanW = 8;
+  localparam int unsigned SpanDiffW = SpanW + 1;
+  localparam int unsigned OffsetW = HashW + 1;
+
+  // Y of every plan tag and CORESET
+  typedef logic [NumContexts-1:0][NumCoresets-1:0][HashW-1:0] y_table_t;
+  typedef logic [NumContexts-1:0][NumCoresets-1:0] y_flags_t;
+
+  // Constants of one aggregation level, worked out before the level streams
+  typedef struct packed {
+    logic [NCceW-1:0]     offset_mod;
+    logic [CandW-1:0]     offset_mod_minus_k;
+    logic [CandW-1:0]     minus_k;
+    logic [NCceW-1:0]     quotient;
+    logic [SpanW-1:0]     remainder;
+    logic [SpanDiffW-1:0] remainder_minus_span;
+    logic [MW-1:0]        last_m;
+  } level_const_t;
+
+  // Lowest set bit of a level mask, one-hot
+  function automatic logic [NumLevels-1:0] lowest_level(logic [NumLevels-1:0] mask);
+    return mask & (~mask + 1'b1);
+  endfunction
+
+  function automatic logic [LevelW-1:0] level_index(logic [NumLevels-1:0] onehot);
+    logic [LevelW-1:0] index;
+    index = '0;
+    for (int level = 0; level < NumLevels; level++) begin
+      if (onehot[level]) begin
+        index = LevelW'(level);
+      end
+    end
+    return index;
+  endfunction
+
+endpackage

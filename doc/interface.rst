@@ -421,8 +421,9 @@ All registers are 32 bits wide at word addresses. Reads of reserved bits return 
 are ignored. ``pstrb`` selects the bytes written. An access gets ``pslverr`` and has no effect when it
 is to an unmapped address, writes a read-only register, addresses a cell outside the build, writes a
 cell's shadow while the cell has a pending commit, or writes ``EPOCH`` after the first commit request
-since reset. Accesses may be held with ``pready`` low for a bounded number of cycles, for example
-while planning reads the table memory or while a commit is validated.
+since reset. An access whose address is not a multiple of 4 also gets ``pslverr``. Accesses may be
+held with ``pready`` low for a number of cycles, for example while planning reads the table memory,
+while a commit is validated or while a swap and its copy run.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -673,8 +674,10 @@ Commits
 Firmware edits a cell's shadow and writes 1 to ``COMMIT``. The write completes once the shadow has
 been validated. A shadow that fails validation is refused at once: ``COMMIT`` clears,
 ``CELL_STATUS`` shows the refusal and its reason, and ``IRQ_STATUS.commit_refused`` is set. A shadow
-that passes leaves the commit pending, and from then on every write to that cell's shadow gets
-``pslverr`` until the commit takes effect, is refused or is withdrawn.
+that passes leaves the commit pending and clears the refusal bits of ``CELL_STATUS``, and from then
+on every write to that cell's shadow gets ``pslverr`` until the commit takes effect, is refused or is
+withdrawn. A write to ``COMMIT`` with ``pstrb[0]`` clear does nothing. Every write of 1 to a
+``COMMIT`` of a cell in the build locks ``EPOCH``, even when the cell already has a pending commit.
 
 A pending commit takes effect at the next accepted tick of the cell that finds it pending at
 acceptance, provided it is still pending when that tick is planned. The swap waits until no earlier

@@ -11,11 +11,13 @@ run_one() {
   local build=$1 test=$2 seed=$3
   shift 3
   local log="$out/${build}_${test}_${seed}.log"
-  local defines=""
+  local defines="" files="-f rtl/${build}.f -f dv/tb.f" top=tb_top dut=cal_top
   if [ "$build" = reduced ]; then defines="${SIM_DEFINE}CAL_REDUCED"; fi
+  if [ -f "dv/unit/${build}.f" ]; then files="-f dv/unit/${build}.f"; top="tb_${build}"; dut="cal_${build}"; fi
+  local start=${SIM_RANDOM_START//SEED/$seed}
   # shellcheck disable=SC2086
-  if timeout "${TEST_TIMEOUT:-1200}" $SIM_RUN $defines -f "rtl/${build}.f" -f dv/tb.f --top tb_top \
-       ${SIM_RANDOM_START//SEED/$seed} $SIM_SEED "$seed" +TEST="$test" "$@" >"$log" 2>&1 \
+  if timeout "${TEST_TIMEOUT:-1200}" $SIM_RUN $defines $files --top "$top" \
+       ${start//MODULE/$dut} $SIM_SEED "$seed" +TEST="$test" "$@" >"$log" 2>&1 \
      && grep -Eq '^[0-9]+ passed, 0 failed$' "$log"; then
     echo "PASS $build $test $seed"
   elif grep -Eq "^$build +$test +$seed\b" "$known"; then

@@ -25,6 +25,8 @@ rtl/hash/cal_y_datapath.sv
 rtl/hash/cal_y_unit.sv
 rtl/hash/cal_hash.sv
 rtl/tracker/cal_tracker.sv
+rtl/budget/cal_budget_setup.sv
+rtl/budget/cal_budget_pending.sv
 rtl/budget/cal_budget.sv
 rtl/emitter/cal_emitter.sv
 rtl/feedback/cal_fb_cell.sv

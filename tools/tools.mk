@@ -9,7 +9,7 @@ ROUTER ?= laypnr
 SIM_RUN = $(SIM) sim --timescale 1ns/1ps
 SIM_DEFINE = -D
 # Random start state of every flop and memory of the design under test
-SIM_RANDOM_START = --two-state=random:SEED --two-state-module cal_top
+SIM_RANDOM_START = --two-state=random:SEED --two-state-module MODULE
 SIM_SEED = --seed
 
 # Elaboration check: refuses latches, combinational loops, undriven and multiply driven nets.

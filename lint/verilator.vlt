@@ -4,3 +4,10 @@ lint_off -rule LATCH -file "*rtl/lib/cal_clock_gate.sv"
 lint_off -rule COMBDLY -file "*rtl/lib/cal_clock_gate.sv"
 // Assertions name the reset in disable iff, which Verilator counts as a synchronous use of an asynchronous reset
 lint_off -rule SYNCASYNCNET
+// The packages hold the constants of both builds and the whole register map, not all used by one build
+lint_off -rule UNUSEDPARAM -file "*rtl/cal_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/cal_regs_pkg.sv"
+// The reduced job record drops fields on purpose, and the address decode looks only at the upper bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cal_pkg.sv" -match "*pack_job_reduced*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cal_pkg.sv" -match "*'info'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cal_regs_pkg.sv" -match "*'addr'*"

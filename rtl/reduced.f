@@ -28,6 +28,8 @@ rtl/tracker/cal_tracker.sv
 rtl/budget/cal_budget_setup.sv
 rtl/budget/cal_budget_pending.sv
 rtl/budget/cal_budget.sv
+rtl/emitter/cal_id_pool.sv
+rtl/emitter/cal_lane_out.sv
 rtl/emitter/cal_emitter.sv
 rtl/feedback/cal_fb_cell.sv
 rtl/feedback/cal_fb_counter.sv

@@ -660,7 +660,7 @@ wraps, and is updated within 16 cycles of its event.
      - Late plans
    * - 0x40
      - ``CELL_STATE``
-     - RO. [0] in group 1, [1] skipping, [15:8] skip count, [31:16] fallback timer
+     - RO. [0] in group 1, [1] skipping as captured at the cell's latest tick, [15:8] skip count, [31:16] fallback timer
    * - 0x44
      - ``CELL_EVENTS``
      - W1C. [0] common_overflow, [1] set_dropped, [2] level_empty, [3] late_plan

@@ -16,6 +16,7 @@ module cal_fb_cell (
     output logic                 [  cal_pkg::TimerW-1:0] timer,
     output logic                                         snap_group1,
     output logic                                         snap_skipping,
+    output logic                                         skipping_captured,
     output logic                                         switch_taken,
     output logic                                         skip_taken,
     output logic                                         fallback_taken
@@ -93,7 +94,6 @@ module cal_fb_cell (
   logic [SkipDurW-1:0] skip_duration;
   logic [SkipDurW-1:0] skip_loaded;
   logic                skipping;
-  logic                skipping_captured;
   logic [SkipDurW-1:0] skip_stepped;
 
   always_comb begin

@@ -234,6 +234,7 @@ module cal_feedback #(
   logic [NumCells-1:0][  TimerW-1:0] timer;
   logic [NumCells-1:0]               snap_group1;
   logic [NumCells-1:0]               snap_skipping;
+  logic [NumCells-1:0]               skipping_captured;
   logic [NumCells-1:0]               switch_taken;
   logic [NumCells-1:0]               skip_taken;
   logic [NumCells-1:0]               fallback_taken;
@@ -241,23 +242,24 @@ module cal_feedback #(
 
   for (genvar c = 0; c < NumCells; c++) begin : g_cell
     cal_fb_cell u_cell (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .cfg           (cell_cfg[c]),
-        .tick          (tick_hit_p5[c]),
-        .result        (found_hit_p5[c]),
-        .indication    (indication_p5),
-        .group1        (group1[c]),
-        .skip_count    (skip_count[c]),
-        .timer         (timer[c]),
-        .snap_group1   (snap_group1[c]),
-        .snap_skipping (snap_skipping[c]),
-        .switch_taken  (switch_taken[c]),
-        .skip_taken    (skip_taken[c]),
-        .fallback_taken(fallback_taken[c])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cfg              (cell_cfg[c]),
+        .tick             (tick_hit_p5[c]),
+        .result           (found_hit_p5[c]),
+        .indication       (indication_p5),
+        .group1           (group1[c]),
+        .skip_count       (skip_count[c]),
+        .timer            (timer[c]),
+        .snap_group1      (snap_group1[c]),
+        .snap_skipping    (snap_skipping[c]),
+        .skipping_captured(skipping_captured[c]),
+        .switch_taken     (switch_taken[c]),
+        .skip_taken       (skip_taken[c]),
+        .fallback_taken   (fallback_taken[c])
     );
 
-    assign cell_state_word[c] = {timer[c], skip_count[c], 6'b0, skip_count[c] != '0, group1[c]};
+    assign cell_state_word[c] = {timer[c], skip_count[c], 6'b0, skipping_captured[c], group1[c]};
   end
 
   // Snapshot to the calendar

@@ -15,3 +15,12 @@ SIM_SEED = --seed
 # Elaboration check: refuses latches, combinational loops, undriven and multiply driven nets.
 # The clock-gate wrapper holds the one intended latch, so it is a black box here.
 ELAB_RUN = $(SYNTH) lint --rules chip --no-latches --blackbox cal_clock_gate
+
+# Synthesis and timing of one build at the slow corner, with its run record:
+# $(call SYNTH_BUILD,top,file list,out folder). The libraries, LEFs and SDC come from syn/asap7.mk.
+SYNTH_BUILD = $(SYNTH) --run-record $(3)/run.json tools/synth.tcl top $(1) files $(2) \
+  sdc $(SYN_SDC) out $(3) libs "$(SYN_LIBS)" lefs "$(SYN_LEFS)" dont_use "$(SYN_DONT_USE)" \
+  threads $(JOBS)
+# Log messages that fail make synth: latches, undriven nets and open inputs, several drivers,
+# combinational loops, a clock out of reach, and constraints that failed or left flops untimed
+SYNTH_LOG_STOP = \[(SV-22[67]|SV-248|WIR-00[1-5]|SV-23[23]|SV-249|FLOW-042|SDC-00[236])\]

@@ -1,0 +1,134 @@
+# Synthesis and timing of one build for make synth, given as pairs of words (name value)
+
+set options [dict create lefs {} dont_use {} threads 1 {*}$argv]
+foreach key {top files sdc out libs} {
+  if {![dict exists $options $key]} {
+    error "synth.tcl: no value for $key"
+  }
+}
+set top [dict get $options top]
+set out [dict get $options out]
+file mkdir $out
+
+# Sources of the file list, one path a line
+proc read_file_list {path} {
+  set sources {}
+  set channel [open $path r]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+      continue
+    }
+    lappend sources $line
+  }
+  close $channel
+  return $sources
+}
+
+# Libraries
+foreach lib [dict get $options libs] {
+  read_liberty $lib
+}
+if {[llength [dict get $options lefs]] > 0} {
+  read_lef [dict get $options lefs]
+}
+if {[llength [dict get $options dont_use]] > 0} {
+  set_dont_use [dict get $options dont_use]
+}
+set_thread_count [dict get $options threads]
+
+# Design
+#
+# The two defines swap the RAM wrappers over to the platform macros and the clock-gate wrapper over
+# to the library's integrated clock gate. Registers keep the polarity of the RTL so the netlist can
+# be checked register by register against it.
+set_design_rules -same_polarity
+set_reset_inputs rst_n
+read_rtl -top $top -define CAL_ASAP7_MACROS -define CAL_ASAP7_CELLS -ignore_assertions \
+  [read_file_list [dict get $options files]]
+read_sdc [dict get $options sdc]
+
+synthesize
+
+write_netlist $out/$top.v
+
+# Reports
+report_results > $out/results.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_checks -path_count 20 > $out/paths.txt
+report_checks -path_count 500 -format end > $out/endpoints.txt
+report_cell_usage -flat > $out/cells.txt
+report_memories > $out/memories.txt
+report_check_types -violators > $out/design_rules.txt
+report_self_check > $out/self_check.txt
+set proof [report_self_check]
+
+# Slack of the layout estimate, from the first path of its report
+set estimate_slack none
+set channel [open $out/estimate.txt r]
+regexp {slack (-?[0-9.]+)} [read $channel] -> estimate_slack
+close $channel
+
+# Counts and area
+#
+# Logic cells lose their hierarchy in the flat netlist, so only flops and macros are counted
+# by unit.
+set cells [get_cells *]
+set macros [get_cells -filter "is_macro == true" *]
+set flops [get_cells -filter "is_macro == false" [all_registers -cells -edge_triggered]]
+set latches [all_registers -cells -level_sensitive]
+set clock_gates [get_cells -filter "ref_name =~ ICG*" *]
+
+set cell_area 0.0
+set macro_area 0.0
+foreach cell $cells {
+  if {[get_property $cell is_macro]} {
+    set macro_area [expr {$macro_area + [get_property $cell area]}]
+  } else {
+    set cell_area [expr {$cell_area + [get_property $cell area]}]
+  }
+}
+
+set unit_flops [dict create]
+set unit_macros [dict create]
+foreach {kind list} [list flops $flops macros $macros] {
+  foreach cell $list {
+    set unit [join [lrange [split [get_full_name $cell] .] 0 1] .]
+    foreach key {unit_flops unit_macros} {
+      if {![dict exists [set $key] $unit]} {
+        dict set $key $unit 0
+      }
+    }
+    dict incr unit_$kind $unit
+  }
+}
+
+set channel [open $out/units.txt w]
+puts $channel [format "%-24s %8s %8s" unit flops macros]
+foreach unit [lsort [dict keys $unit_flops]] {
+  puts $channel [format "%-24s %8d %8d" $unit [dict get $unit_flops $unit] \
+    [dict get $unit_macros $unit]]
+}
+close $channel
+
+# Summary, one name and value a line
+set channel [open $out/summary.txt w]
+puts $channel "top $top"
+puts $channel "period_ps [get_property [get_clocks clk] period]"
+if {[worst_slack -max] < 1e29} {
+  puts $channel "worst_slack_ps [format %.1f [worst_slack -max]]"
+  puts $channel "total_negative_slack_ps [format %.1f [total_negative_slack -max]]"
+} else {
+  puts $channel "worst_slack_ps none"
+  puts $channel "total_negative_slack_ps none"
+}
+puts $channel "estimate_slack_ps $estimate_slack"
+puts $channel "cell_area_um2 [format %.1f $cell_area]"
+puts $channel "macro_area_um2 [format %.1f $macro_area]"
+puts $channel "cells [expr {[llength $cells] - [llength $macros]}]"
+puts $channel "flops [llength $flops]"
+puts $channel "latches [llength $latches]"
+puts $channel "macros [llength $macros]"
+puts $channel "clock_gates [llength $clock_gates]"
+puts $channel "self_check $proof"
+close $channel

@@ -1,5 +1,6 @@
 # Callington-PDCCH build and check targets
 include tools/tools.mk
+include syn/asap7.mk
 
 BUILDS := flagship reduced
 BUILD_DIR := build
@@ -7,11 +8,17 @@ JOBS ?= $(shell nproc)
 
 export SIM_RUN SIM_DEFINE SIM_RANDOM_START SIM_SEED JOBS
 
-.PHONY: all ci lint elab test test-unit test-top coverage formal mutants synth pnr clean
+.PHONY: all ci check-tools lint elab test test-unit test-top coverage formal mutants synth pnr clean
 
 all: ci
 
 ci: lint elab test
+
+# A missing tool fails the run instead of skipping a check
+check-tools:
+	@for tool in $(SIM) $(SYNTH) verilator slang timeout xargs; do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool"; exit 1; }; \
+	done
 
 lint:
 	@for build in $(BUILDS); do \
@@ -33,6 +40,36 @@ test-unit:
 
 test-top:
 	OUT=$(BUILD_DIR)/test dv/run_tests.sh dv/tests.list dv/known_failures.list
+
+# Synthesis of every build at the slow corner. A build fails on a tool error, on a log message of
+# SYNTH_LOG_STOP or on negative setup slack, and the other builds still run.
+SYNTH_DIR := $(BUILD_DIR)/synth
+
+synth:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  out=$(SYNTH_DIR)/$$build; \
+	  rm -rf $$out; \
+	  mkdir -p $$out; \
+	  echo "synth $$build"; \
+	  if ! $(call SYNTH_BUILD,cal_$$build,rtl/$$build.f,$$out) > $$out/synth.log 2>&1; then \
+	    echo "synth $$build: synthesis failed, see $$out/synth.log"; \
+	    status=1; \
+	    continue; \
+	  fi; \
+	  if grep -E '$(SYNTH_LOG_STOP)' $$out/synth.log > $$out/log_findings.txt; then \
+	    echo "synth $$build: log findings"; \
+	    cat $$out/log_findings.txt; \
+	    status=1; \
+	  fi; \
+	  if ! awk '/^(worst|estimate)_slack_ps / { n++; bad += !($$2 ~ /^-?[0-9.]+$$/ && $$2 >= 0) } \
+	      END { exit bad || n != 2 }' $$out/summary.txt; then \
+	    echo "synth $$build: negative or missing setup slack"; \
+	    status=1; \
+	  fi; \
+	  sed 's/^/  /' $$out/summary.txt; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -168,7 +168,8 @@ of the set's CORESET *p*, where:
 * Mmax\ :sub:`L` is the largest M\ :sub:`L` over the carriers configured for the set, which are the
   cell itself and every cell it schedules whose set *k* is enabled, whether or not they joined. For a
   common set it is the set's own M\ :sub:`L`,
-* n\ :sub:`CI` is the carrier's ``n_ci`` setting for a user-specific set and 0 for a common set,
+* n\ :sub:`CI` is the carrier's ``n_ci`` setting for a user-specific set, also in a build or cell
+  without cross-carrier scheduling, and 0 for a common set,
 * *Y* is 0 for a common set. For a user-specific set it is *Y*\ :sub:`p`\ (*n*) of the scheduling
   cell, with *Y*\ :sub:`p`\ (−1) = C-RNTI and *Y*\ :sub:`p`\ (*n*) = (*A*\ :sub:`p` · *Y*\ :sub:`p`\
   (*n* − 1)) mod *D*. It restarts in every frame.
@@ -414,6 +415,13 @@ At each accepted tick of a cell, the cell's feedback state steps in this order:
 So a skip of duration 3 that first changes the plan of slot *n* mutes the user-specific sets of
 slots *n*, *n* + 1 and *n* + 2. The state survives commits and is cleared only by reset.
 
+A few consequences of these rules are worth spelling out. Delay lines count accepted ticks of the
+cell, not slot numbers. A switch to the group the cell is already in still counts in ``SWITCHES``,
+and a switch to group 1 always restarts the timer. A found result restarts the timer in group 0 as
+well, where it does not count. A restart does not cancel a fallback that is already scheduled. A
+tick's own step uses the settings active before the swap that the tick may carry. Results of an
+unconfigured cell are handled like any other cell's.
+
 Registers
 ---------
 
@@ -633,7 +641,7 @@ wraps, and is updated within 16 cycles of its event.
      - Kept monitored candidates, summed over plans
    * - 0x0C
      - ``JOBS``
-     - Jobs accepted by the lanes
+     - Jobs accepted by the lanes, counted for the cell of the plan
    * - 0x10
      - ``CE_REQUESTS``
      - CE requests accepted
@@ -677,7 +685,10 @@ been validated. A shadow that fails validation is refused at once: ``COMMIT`` cl
 that passes leaves the commit pending and clears the refusal bits of ``CELL_STATUS``, and from then
 on every write to that cell's shadow gets ``pslverr`` until the commit takes effect, is refused or is
 withdrawn. A write to ``COMMIT`` with ``pstrb[0]`` clear does nothing. Every write of 1 to a
-``COMMIT`` of a cell in the build locks ``EPOCH``, even when the cell already has a pending commit.
+``COMMIT`` of a cell in the build locks ``EPOCH``, even when the cell already has a pending commit or
+the request is refused. ``COMMIT`` itself is not part of the shadow, so it stays writable while a
+commit is pending. The refusal bits of ``CELL_STATUS`` also clear when a swap succeeds, and a
+withdrawal leaves them as they are.
 
 A pending commit takes effect at the next accepted tick of the cell that finds it pending at
 acceptance, provided it is still pending when that tick is planned. The swap waits until no earlier

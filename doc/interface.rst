@@ -801,5 +801,6 @@ Clock enables
 
 Bit *u* of ``unit_clk_en`` is high in every cycle in which unit *u* is clocked. With ``test_mode``
 low a unit is clocked only while it has work or an input is about to arrive. In a slot with no
-occasion only the store, for the calendar's row reads, and the feedback unit, for its tick
-bookkeeping, run for a few cycles per tick.
+occasion only the store, for the calendar's row reads, the feedback unit, for its tick
+bookkeeping, and the emitter, which answers the feedback unit's id checks and is clocked with it,
+run for a few cycles per tick.

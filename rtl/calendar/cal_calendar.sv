@@ -85,13 +85,34 @@ module cal_calendar #(
     end
   endfunction
 
-  // Free-running stamp
-  logic [StampW-1:0] now_q;
+  // Cycle stamp
+  //
+  // The stamp only has to advance while a tick or a plan is in flight, because arrival and completion
+  // stamps are both taken then. It keeps counting for a few cycles after the last plan is released,
+  // so that the feedback unit, which samples it two to four cycles after completion, still sees it
+  // move, and it stops in quiet slots to save the toggling of a free-running counter.
+  localparam int unsigned LingerW = 4;
+
+  logic               stamp_busy;
+  logic               queue_occupied;
+  logic               tags_in_use;
+  logic [LingerW-1:0] linger_q;
+  logic [ StampW-1:0] now_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      linger_q <= '0;
+    end else if (stamp_busy) begin
+      linger_q <= '1;
+    end else if (linger_q != '0) begin
+      linger_q <= linger_q - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= '0;
-    end else begin
+    end else if (stamp_busy || linger_q != '0) begin
       now_q <= now_q + 1'b1;
     end
   end
@@ -157,6 +178,7 @@ module cal_calendar #(
       .push_entry  (push_entry),
       .push_index  (queue_push_index),
       .full        (queue_full),
+      .occupied    (queue_occupied),
       .snap_valid  (snap_valid),
       .snap_index  (snap_index),
       .snap_state  (snap_state),
@@ -518,7 +540,8 @@ module cal_calendar #(
       .plan          (plan),
       .ctx_free_valid(ctx_free_valid),
       .plan_sent     (plan_sent),
-      .busy          (issue_busy)
+      .busy          (issue_busy),
+      .tags_in_use   (tags_in_use)
   );
 
   // Events to the feedback unit
@@ -531,6 +554,10 @@ module cal_calendar #(
 
   // A plan event can follow only while the issue stage holds a plan
   assign feedback_wake_pending = issue_busy;
+
+  // Stamp activity
+  assign stamp_busy = tick_valid || queue_occupied || (state_q != EvalIdle) || issue_busy
+      || tags_in_use;
 
 `ifndef SYNTHESIS
   logic row_stall;

@@ -22,7 +22,8 @@ module cal_plan_issue #(
     output cal_pkg::plan_req_t                                                  plan,
     input  logic                                                                ctx_free_valid,
     output logic                                                                plan_sent,
-    output logic                                                                busy
+    output logic                                                                busy,
+    output logic                                                                tags_in_use
 );
 
   import cal_pkg::*;
@@ -84,6 +85,7 @@ module cal_plan_issue #(
 
   assign load_ready = (state_q == IssueIdle);
   assign busy = (state_q != IssueIdle);
+  assign tags_in_use = (in_use_q != '0);
   assign plan_sent = plan_handshake;
 
   // Requests

@@ -12,6 +12,7 @@ module cal_tick_queue #(
     input  entry_t                                       push_entry,
     output logic                 [           IndexW-1:0] push_index,
     output logic                                         full,
+    output logic                                         occupied,
     input  logic                                         snap_valid,
     input  logic                 [           IndexW-1:0] snap_index,
     input  cal_pkg::cell_state_t                         snap_state,
@@ -39,6 +40,7 @@ module cal_tick_queue #(
 
   assign push_index = write_ptr_q;
   assign full = (count_q == CountW'(Depth));
+  assign occupied = (count_q != '0);
   assign head_valid = (count_q != '0) && snapped_q[read_ptr_q];
   assign head_cell = cells_q[read_ptr_q];
   assign head_commit = commit_q[read_ptr_q];

@@ -81,7 +81,8 @@ module cal_fb_regs #(
 
   always_comb begin
     for (int c = 0; c < NumCells; c++) begin
-      cell_hit[c] = (cell_index == CellW'(c));
+      // Only a live access selects a cell, so the read mux stays still between accesses
+      cell_hit[c] = req_valid_q && (cell_index == CellW'(c));
     end
   end
 

@@ -136,8 +136,8 @@ found no case in which ``idle`` is high while the unit holds work.
 A slot without occasions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Inside the calendar only the stamp counter ``now`` changes every cycle. Everything else holds its
-value between ticks. A tick of a cell whose sets are all off time goes through these steps:
+Inside the calendar nothing changes between ticks. The stamp counter ``now`` runs only while a
+tick or a plan is in flight and for 15 cycles after, because stamps are taken only then. A tick of a cell whose sets are all off time goes through these steps:
 
 1. The calendar checks the tick, stamps it and queues it. ``tick_valid`` wakes the feedback unit,
    and the tick event reaches it one cycle later.
@@ -198,10 +198,9 @@ flagship build.
      - ``cal_calendar.sv:95``
      - 16
      - its own flop
-     - No, counts every cycle
+     - yes, counts only while a tick or a plan is in flight and 15 cycles after
      - yes
-     - No. Count only while a stamp can still be read (a tick accepted or queued, the issue stage
-       busy, or a plan tag in use).
+     - yes
    * - Calendar
      - Tick slot check against slots per frame
      - ``cal_calendar.sv:115``
@@ -695,9 +694,9 @@ more in the RTL takes a flop, a state decode or a flop pointer as its select.
    * - Feedback
      - Register read data (12 counters, state, events and last plan of a cell)
      - ``cal_fb_regs.sv:204``
-     - selects are decodes of the request register (they comply), but the mux keeps passing the
-       last accessed cell, so it toggles with every bump of that cell's counters
-     - Qualify ``cell_hit`` with ``req_valid_q``.
+     - selects are decodes of the request register, and ``cell_hit`` is qualified with
+       ``req_valid_q``, so the mux is still between accesses
+     - yes
    * - Store
      - Shadow settings of the addressed cell (8 to 1)
      - ``cal_store_apb.sv:220``

@@ -130,7 +130,8 @@ Tracker
   word. ``plan_start`` clears the bitmaps, the valid flops, the totals and the squash flag, and loads
   ``limits``. The budget pulses it only when the tracker is idle.
 * For each candidate: new variants = vids not yet set in its node, new CCEs = bits of its CCE range
-  not yet set in its occasion's bitmap. For a user-specific candidate, if the totals after it would
+  not yet set in its occasion's bitmap. Bit *i* of an entry's ``cce_delta`` stands for CCE
+  start + *i*. For a user-specific candidate, if the totals after it would
   exceed a limit, or the plan is already squashed, it writes nothing and sets the squash flag.
   Otherwise it updates the node and bitmap, adds popcount(new vids) and popcount(new CCEs) to the
   totals and, if any variant is new, outputs an entry (``entry_valid``). Common candidates are never

@@ -120,7 +120,8 @@ module cal_budget #(
       kept_user_sets <= '0;
       sets_started <= '0;
       sets_ended <= '0;
-      drain_count <= '0;
+      // Starting drained keeps plan_ready low in reset and for a few cycles after it
+      drain_count <= DrainW'(TrackerDrain);
     end else begin
       plan_start <= accept;
 

@@ -1,0 +1,1006 @@
+// Unit testbench of the hash engine
+`timescale 1ns / 1ps
+
+module tb_hash;
+  import cal_pkg::*;
+
+  localparam cal_cfg_t Cfg = CfgFlagship;
+  localparam int unsigned Cells = Cfg.NumCells;
+
+  // Clocks and reset
+  logic clk;
+  logic hash_clk;
+  logic rst_n;
+  logic hash_en;
+  logic hash_en_latched;
+  bit   gating_on = 1'b1;
+
+  initial begin
+    clk = 1'b0;
+    hash_clk = 1'b0;
+    hash_en_latched = 1'b1;
+  end
+
+  // The gated clock rises in the same step as clk, as behind the latch-and-AND clock gate
+  always begin
+    #1.176;
+    clk = 1'b1;
+    hash_clk = hash_en_latched;
+    #1.177;
+    clk = 1'b0;
+    hash_clk = 1'b0;
+    hash_en_latched = hash_en;
+  end
+
+  // Design under test
+  cell_cfg_t [MaxCells-1:0] cell_cfg;
+  logic                     y_valid;
+  logic                     y_ready;
+  y_req_t                   y_req;
+  logic                     desc_valid;
+  logic                     desc_ready;
+  desc_t                    desc;
+  logic                     cand_valid;
+  logic                     cand_ready;
+  cand_t                    cand;
+  logic                     level_empty_valid;
+  logic [CellW-1:0]         level_empty_cell;
+  logic                     y_idle;
+  logic                     idle;
+
+  cal_hash #(
+      .Cfg   (Cfg),
+      .desc_t(desc_t),
+      .cand_t(cand_t)
+  ) u_dut (
+      .clk              (hash_clk),
+      .rst_n            (rst_n),
+      .cell_cfg         (cell_cfg),
+      .y_valid          (y_valid),
+      .y_ready          (y_ready),
+      .y_req            (y_req),
+      .desc_valid       (desc_valid),
+      .desc_ready       (desc_ready),
+      .desc             (desc),
+      .cand_valid       (cand_valid),
+      .cand_ready       (cand_ready),
+      .cand             (cand),
+      .level_empty_valid(level_empty_valid),
+      .level_empty_cell (level_empty_cell),
+      .y_idle           (y_idle),
+      .idle             (idle)
+  );
+
+  // Clock enable and port masks as at the top level
+  logic y_ready_seen;
+  logic desc_ready_seen;
+  logic cand_valid_seen;
+
+  assign y_ready_seen = y_ready && hash_en;
+  assign desc_ready_seen = desc_ready && hash_en;
+  assign cand_valid_seen = cand_valid && hash_en;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hash_en <= 1'b1;
+    end else begin
+      hash_en <= !gating_on || y_valid || desc_valid || !idle;
+    end
+  end
+
+  // Plans as the calendar and the budget engine send them
+  class hash_plan;
+    int unsigned     number;
+    int unsigned     tag;
+    int unsigned     cell_index;
+    bit [FrameW-1:0] frame;
+    bit [SlotW-1:0]  slot;
+    bit              y_needed[NumCoresets];
+    desc_t           descs[$];
+    bit              y_sent;
+    bit              descs_sent;
+    int unsigned     descs_expanded;
+    int unsigned     items_left;
+    bit              done;
+  endclass
+
+  typedef struct {
+    desc_t       desc;
+    int unsigned plan;
+    int unsigned serial;
+  } desc_rec_t;
+
+  typedef struct {
+    cand_t       cand;
+    int unsigned plan;
+    int unsigned serial;
+    int unsigned m;
+  } item_t;
+
+  hash_plan        plans[$];
+  int unsigned     desc_plan;
+  int unsigned     y_gap_percent = 30;
+  int unsigned     desc_gap_percent = 30;
+  int unsigned     y_lead_cycles;
+  desc_rec_t       desc_queue[$];
+  item_t           expected[$];
+  longint unsigned y_expected[NumContexts][NumCoresets];
+  bit              y_requested[NumContexts][NumCoresets];
+  bit              y_flag[MaxCells][NumCoresets];
+  int unsigned     level_empty_expected[MaxCells];
+  int unsigned     level_empty_seen[MaxCells];
+  int unsigned     desc_serial;
+
+  // Checks and counts
+  longint unsigned cycle;
+  longint unsigned watchdog_limit;
+  longint unsigned last_progress;
+  string           test_name;
+  int unsigned     checks_passed;
+  int unsigned     checks_failed;
+  int unsigned     messages_left = 40;
+  int unsigned     reset_count;
+  bit              just_reset;
+  int unsigned     ready_percent = 100;
+  bit              finished;
+
+  // Throughput
+  longint unsigned first_cand_cycle;
+  longint unsigned last_cand_cycle;
+  int unsigned     last_cand_serial;
+  int unsigned     last_cand_level;
+  bit              last_cand_valid;
+  longint unsigned cands_seen;
+  longint unsigned level_steps;
+  longint unsigned level_gaps;
+  longint unsigned level_changes;
+  longint unsigned level_change_gaps;
+  longint unsigned desc_changes;
+  longint unsigned desc_change_gaps;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      checks_passed++;
+    end else begin
+      checks_failed++;
+      if (messages_left > 0) begin
+        messages_left--;
+        $display("[%0d] CHECK FAILED: %s", cycle, what);
+      end
+    end
+  endfunction
+
+  function automatic void close_test(string reason);
+    if (finished) return;
+    finished = 1'b1;
+    if (reason != "") begin
+      checks_failed++;
+      $display("[%0d] FAILED: %s", cycle, reason);
+    end
+    $display("hash %s: %0d plans, %0d descriptors, %0d cycles", test_name, plans.size(),
+             desc_serial, cycle);
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    if (checks_failed != 0) $fatal(1, "hash %s failed", test_name);
+    $finish;
+  endfunction
+
+  // Reference
+  function automatic longint unsigned mod_pow(longint unsigned base, int unsigned exponent,
+                                              longint unsigned modulus);
+    longint unsigned result = 1 % modulus;
+    longint unsigned square = base % modulus;
+    for (int unsigned e = exponent; e != 0; e >>= 1) begin
+      if (e[0]) result = (result * square) % modulus;
+      square = (square * square) % modulus;
+    end
+    return result;
+  endfunction
+
+  // Y_p(n) = A_p^(n+1) * C-RNTI mod D
+  function automatic longint unsigned y_of(int unsigned cell_index, int unsigned coreset,
+                                           int unsigned slot);
+    longint unsigned modulus = longint'(cell_cfg[cell_index].hash_d);
+    longint unsigned power = mod_pow(longint'(cell_cfg[cell_index].hash_a[coreset]), slot + 1,
+                                     modulus);
+    return (power * longint'(cell_cfg[cell_index].c_rnti)) % modulus;
+  endfunction
+
+  function automatic int unsigned start_of(longint unsigned y, int unsigned m, int unsigned n,
+                                           int unsigned size, int unsigned m_max,
+                                           int unsigned n_ci);
+    int unsigned positions = n / size;
+    return size * int'((y + longint'((m * n) / (size * m_max)) + longint'(n_ci)) % positions);
+  endfunction
+
+  function automatic bit expandable(desc_t d);
+    return d.common || y_requested[d.tag][d.coreset];
+  endfunction
+
+  function automatic void expand(desc_rec_t rec);
+    item_t item;
+    longint unsigned y;
+    int unsigned size;
+    int unsigned count = 0;
+    y = rec.desc.common ? 0 : y_expected[rec.desc.tag][rec.desc.coreset];
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      size = 1 << level;
+      if (rec.desc.n_cce / size == 0) continue;
+      for (int unsigned m = 0; m < rec.desc.m[level]; m++) begin
+        item.cand = '0;
+        item.cand.tag = rec.desc.tag;
+        item.cand.carrier = rec.desc.carrier;
+        item.cand.set = rec.desc.set;
+        item.cand.common = rec.desc.common;
+        item.cand.occasion = rec.desc.occasion;
+        item.cand.level = LevelW'(level);
+        item.cand.start = CceW'(start_of(y, m, rec.desc.n_cce, size, rec.desc.m_max[level],
+                                         rec.desc.common ? 0 : rec.desc.n_ci));
+        item.cand.vids = rec.desc.vids;
+        item.plan = rec.plan;
+        item.serial = rec.serial;
+        item.m = m;
+        expected.push_back(item);
+        count++;
+      end
+    end
+    if (rec.desc.set_last) begin
+      item.cand = '0;
+      item.cand.set_end = 1'b1;
+      item.cand.tag = rec.desc.tag;
+      item.cand.set = rec.desc.set;
+      item.cand.common = rec.desc.common;
+      item.plan = rec.plan;
+      item.serial = rec.serial;
+      item.m = 0;
+      expected.push_back(item);
+      count++;
+    end
+    plans[rec.plan].descs_expanded++;
+    plans[rec.plan].items_left += count;
+    update_done(rec.plan);
+  endfunction
+
+  function automatic void update_done(int unsigned plan);
+    if (plans[plan].descs_sent && plans[plan].descs_expanded == plans[plan].descs.size() &&
+        plans[plan].items_left == 0)
+      plans[plan].done = 1'b1;
+  endfunction
+
+  function automatic bit cand_matches(cand_t seen, cand_t want);
+    if (want.set_end)
+      return seen.set_end && seen.tag == want.tag && seen.set == want.set &&
+             seen.common == want.common;
+    return seen == want;
+  endfunction
+
+  function automatic string cand_text(cand_t c);
+    if (c.set_end) return $sformatf("set_end tag %0d set %0d common %0d", c.tag, c.set, c.common);
+    return $sformatf("tag %0d carrier %0d set %0d common %0d occ %0d level %0d start %0d vids %04h",
+                     c.tag, c.carrier, c.set, c.common, c.occasion, c.level, c.start, c.vids);
+  endfunction
+
+  function automatic void flush_model();
+    desc_queue.delete();
+    expected.delete();
+    foreach (plans[i]) plans[i].done = 1'b1;
+    foreach (y_requested[t, p]) y_requested[t][p] = 1'b0;
+    foreach (y_flag[c, p]) y_flag[c][p] = 1'b0;
+    foreach (level_empty_expected[c]) begin
+      level_empty_expected[c] = 0;
+      level_empty_seen[c] = 0;
+    end
+    last_cand_valid = 1'b0;
+  endfunction
+
+  // Monitor. Drivers change inputs at the falling edge and learn of their handshakes from
+  // y_fired and desc_fired, because in Verilator a task resumed at the rising edge can see
+  // values of the same edge.
+  bit    y_fired;
+  bit    desc_fired;
+  bit    cand_stalled;
+  cand_t cand_stalled_data;
+
+  always @(posedge clk) begin
+    item_t want;
+    cycle++;
+    y_fired = y_valid && y_ready_seen;
+    desc_fired = desc_valid && desc_ready_seen;
+    if (!rst_n) begin
+      if (y_ready_seen || desc_ready_seen || cand_valid_seen)
+        check(1'b0, $sformatf("ready or valid in reset: y_ready %0d desc_ready %0d cand_valid %0d",
+                              y_ready_seen, desc_ready_seen, cand_valid_seen));
+      cand_stalled = 1'b0;
+    end else begin
+      if ($isunknown({y_ready, desc_ready, cand_valid, level_empty_valid, idle, y_idle}))
+        check(1'b0, "control output unknown");
+
+      // Y requests
+      if (y_valid && y_ready_seen) begin
+        y_expected[y_req.tag][y_req.coreset] = y_of(y_req.cell_index, y_req.coreset, y_req.slot);
+        y_requested[y_req.tag][y_req.coreset] = 1'b1;
+        last_progress = cycle;
+      end
+
+      // Descriptors
+      if (desc_valid && desc_ready_seen) begin
+        desc_rec_t rec;
+        rec.desc = desc;
+        rec.plan = desc_plan;
+        rec.serial = desc_serial++;
+        desc_queue.push_back(rec);
+        for (int unsigned level = 0; level < NumLevels; level++)
+          if (desc.m[level] != 0 && desc.n_cce < (1 << level))
+            level_empty_expected[desc.cell_index]++;
+        last_progress = cycle;
+      end
+      while (desc_queue.size() != 0 && expandable(desc_queue[0].desc))
+        expand(desc_queue.pop_front());
+
+      // Candidates
+      if (cand_stalled)
+        if (!(cand_valid_seen && cand == cand_stalled_data))
+          check(1'b0, "candidate dropped or changed while stalled");
+      if (cand_valid_seen && cand_ready) begin
+        last_progress = cycle;
+        if (expected.size() == 0) begin
+          check(1'b0, $sformatf("unexpected %s", cand_text(cand)));
+        end else begin
+          want = expected.pop_front();
+          check(cand_matches(cand, want.cand),
+                $sformatf("descriptor %0d m %0d: got %s, expected %s", want.serial, want.m,
+                          cand_text(cand), cand_text(want.cand)));
+          plans[want.plan].items_left--;
+          update_done(want.plan);
+          if (!want.cand.set_end) begin
+            if (last_cand_valid && ready_percent >= 100) begin
+              if (last_cand_serial != want.serial) begin
+                desc_changes++;
+                desc_change_gaps += cycle - last_cand_cycle - 1;
+              end else if (last_cand_level != want.cand.level) begin
+                level_changes++;
+                level_change_gaps += cycle - last_cand_cycle - 1;
+              end else begin
+                level_steps++;
+                if (cycle != last_cand_cycle + 1) level_gaps++;
+              end
+            end
+            if (cands_seen == 0) first_cand_cycle = cycle;
+            cands_seen++;
+            last_cand_valid = 1'b1;
+            last_cand_serial = want.serial;
+            last_cand_level = want.cand.level;
+            last_cand_cycle = cycle;
+          end
+        end
+      end
+      cand_stalled = cand_valid_seen && !cand_ready;
+      cand_stalled_data = cand;
+
+      // Level-empty pulses, counted on every clock edge where a consumer could see them
+      if (level_empty_valid) level_empty_seen[level_empty_cell]++;
+    end
+
+    if (!finished && cycle > watchdog_limit)
+      close_test($sformatf("watchdog, %0d cycles", watchdog_limit));
+  end
+
+  // Candidate consumer
+  always @(negedge clk) begin
+    cand_ready = (ready_percent >= 100) || (($urandom % 100) < ready_percent);
+  end
+
+  // Drivers
+  task automatic send_y(input y_req_t request, input int unsigned run);
+    while (!just_reset && y_gap_percent != 0 && ($urandom % 100) < y_gap_percent &&
+           run == reset_count)
+      @(negedge clk);
+    just_reset = 1'b0;
+    if (run != reset_count) return;
+    y_req = request;
+    y_valid = 1'b1;
+    do @(negedge clk); while (!y_fired && run == reset_count);
+    y_valid = 1'b0;
+    y_req = y_req_t'($urandom);
+  endtask
+
+  task automatic send_desc(input desc_t value, input int unsigned plan, input int unsigned run);
+    while (desc_gap_percent != 0 && ($urandom % 100) < desc_gap_percent && run == reset_count)
+      @(negedge clk);
+    if (run != reset_count) return;
+    desc = value;
+    desc_valid = 1'b1;
+    desc_plan = plan;
+    do @(negedge clk); while (!desc_fired && run == reset_count);
+    desc_valid = 1'b0;
+    desc = desc_t'($urandom);
+  endtask
+
+  // Y requests of plan k go out once plan k-4, the last user of the tag, has drained
+  task automatic y_thread(input int unsigned first, input int unsigned run);
+    y_req_t request;
+    for (int unsigned k = first; k < plans.size() && run == reset_count; k++) begin
+      while (k >= first + NumContexts && !plans[k-NumContexts].done && run == reset_count)
+        @(negedge clk);
+      for (int unsigned p = 0; p < NumCoresets && run == reset_count; p++) begin
+        if (!plans[k].y_needed[p]) continue;
+        request.tag = TagW'(plans[k].tag);
+        request.cell_index = CellW'(plans[k].cell_index);
+        request.coreset = CoresetW'(p);
+        request.frame = plans[k].frame;
+        request.slot = plans[k].slot;
+        request.restart = !y_flag[plans[k].cell_index][p] || ($urandom % 8 == 0);
+        send_y(request, run);
+        if (run == reset_count) y_flag[plans[k].cell_index][p] = 1'b1;
+      end
+      if (run == reset_count) plans[k].y_sent = 1'b1;
+    end
+  endtask
+
+  task automatic desc_thread(input int unsigned first, input int unsigned run);
+    for (int unsigned k = first; k < plans.size() && run == reset_count; k++) begin
+      while (!plans[k].y_sent && run == reset_count) @(negedge clk);
+      repeat (y_lead_cycles) @(negedge clk);
+      foreach (plans[k].descs[i]) begin
+        if (run != reset_count) break;
+        send_desc(plans[k].descs[i], k, run);
+      end
+      if (run == reset_count) begin
+        plans[k].descs_sent = 1'b1;
+        update_done(k);
+      end
+    end
+  endtask
+
+  // Runs plans first to the end of the list and waits until every one has drained
+  task automatic run_plans(input int unsigned first, input longint unsigned max_cycles = 200000);
+    int unsigned run = reset_count;
+    longint unsigned started = cycle;
+    fork
+      y_thread(first, run);
+      desc_thread(first, run);
+    join_none
+    last_progress = cycle;
+    forever begin
+      bit all_done = 1'b1;
+      @(negedge clk);
+      for (int unsigned k = first; k < plans.size(); k++) all_done &= plans[k].done;
+      if (all_done && expected.size() == 0 && desc_queue.size() == 0) break;
+      if (cycle - last_progress > 20000 || cycle - started > max_cycles) begin
+        for (int unsigned k = first; k < plans.size(); k++)
+          if (!plans[k].done)
+            $display("%s", $sformatf(
+                {"plan %0d: tag %0d, Y sent %0d, descriptors sent %0d, %0d of %0d expanded,",
+                 " %0d items left"},
+                k, plans[k].tag, plans[k].y_sent, plans[k].descs_sent, plans[k].descs_expanded,
+                plans[k].descs.size(), plans[k].items_left));
+        if (desc_queue.size() != 0)
+          $display("waiting descriptor: tag %0d coreset %0d common %0d, Y requested %0d",
+                   desc_queue[0].desc.tag, desc_queue[0].desc.coreset, desc_queue[0].desc.common,
+                   y_requested[desc_queue[0].desc.tag][desc_queue[0].desc.coreset]);
+        close_test($sformatf("no progress: %0d expected items, %0d descriptors waiting",
+                             expected.size(), desc_queue.size()));
+      end
+    end
+    wait fork;
+  endtask
+
+  // Waits for both idle outputs, then checks that nothing more comes out
+  task automatic settle();
+    int unsigned waited = 0;
+    while (!(idle && y_idle) && waited < 3000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(idle && y_idle, $sformatf("idle %0d, y_idle %0d after draining", idle, y_idle));
+    repeat (8) @(negedge clk);
+    check(expected.size() == 0 && !cand_valid_seen, "output after draining");
+    foreach (level_empty_expected[c])
+      check(level_empty_seen[c] == level_empty_expected[c],
+            $sformatf("cell %0d: %0d level_empty pulses, expected %0d", c, level_empty_seen[c],
+                      level_empty_expected[c]));
+  endtask
+
+  // Reset, asserted at a random point inside a cycle and released at a falling edge after at
+  // least one rising edge, as the reset synchronizer gives
+  task automatic reset_dut(input int unsigned hold_cycles = 4);
+    #(real'($urandom % 2353) / 1000.0);
+    rst_n = 1'b0;
+    reset_count++;
+    flush_model();
+
+    // Upstream units share the reset, so their valids drop with it
+    y_valid = 1'b0;
+    desc_valid = 1'b0;
+    repeat (hold_cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    just_reset = 1'b1;
+  endtask
+
+  // Configuration
+  function automatic void random_cell(int unsigned cell_index);
+    cell_cfg_t c;
+    logic [223:0] noise;
+    int unsigned pick = $urandom % 8;
+    noise = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    c = noise[$bits(cell_cfg_t)-1:0];
+    c.configured = 1'b1;
+    case (pick)
+      0: c.hash_d = HashW'(65537);
+      1: c.hash_d = HashW'(2);
+      2: c.hash_d = HashW'((1 << HashW) - 1);
+      3: c.hash_d = HashW'(2 + $urandom % 30);
+      default: c.hash_d = HashW'(2 + $urandom % ((1 << HashW) - 2));
+    endcase
+    for (int unsigned p = 0; p < NumCoresets; p++) begin
+      case ($urandom % 16)
+        0: c.hash_a[p] = '0;
+        1: c.hash_a[p] = 1;
+        2, 3: c.hash_a[p] = c.hash_d - 1;
+        default: c.hash_a[p] = HashW'($urandom % c.hash_d);
+      endcase
+    end
+    if (pick == 0) begin
+      c.hash_a[0] = HashW'(39827);
+      c.hash_a[1] = HashW'(39829);
+      c.hash_a[2] = HashW'(39839);
+    end
+    case ($urandom % 12)
+      0: c.c_rnti = 16'hFFFF;
+      1: c.c_rnti = 16'h0000;
+      default: c.c_rnti = 16'($urandom);
+    endcase
+    c.numerology = 2'($urandom);
+    cell_cfg[cell_index] = c;
+    for (int unsigned p = 0; p < NumCoresets; p++) y_flag[cell_index][p] = 1'b0;
+  endfunction
+
+  // Stimulus helpers
+  bit [FrameW-1:0] cell_frame[MaxCells];
+  bit [SlotW-1:0]  cell_slot[MaxCells];
+
+  function automatic int unsigned slots_in_frame(int unsigned cell_index);
+    return 10 << cell_cfg[cell_index].numerology;
+  endfunction
+
+  function automatic void advance_time(int unsigned cell_index);
+    int unsigned per_frame = slots_in_frame(cell_index);
+    int unsigned slot = cell_slot[cell_index];
+    int unsigned frame = cell_frame[cell_index];
+    case ($urandom % 10)
+      0, 1, 2, 3: slot = slot + 1;
+      4: slot = slot + 2 + $urandom % 9;
+      5: slot = $urandom % per_frame;
+      6: begin
+        frame = frame + 1;
+        slot = $urandom % per_frame;
+      end
+      7: frame = $urandom;
+      8: slot = slot;
+      default: begin
+        frame = frame + 1 + $urandom % 4;
+        slot = per_frame - 1 - $urandom % 3;
+      end
+    endcase
+    if (slot >= per_frame) begin
+      slot = slot % per_frame;
+      frame = frame + 1;
+    end
+    cell_frame[cell_index] = FrameW'(frame);
+    cell_slot[cell_index] = SlotW'(slot);
+  endfunction
+
+  function automatic int unsigned random_n_cce();
+    case ($urandom % 12)
+      0: return 1;
+      1: return 2 + $urandom % 3;
+      2: return 7 + $urandom % 3;
+      3: return 15 + $urandom % 3;
+      4: return 16;
+      5: return 31 + $urandom % 3;
+      6: return 255 + $urandom % 2;
+      7: return 48;
+      default: return 1 + $urandom % 256;
+    endcase
+  endfunction
+
+  function automatic desc_t random_desc(hash_plan plan, int unsigned set, bit common);
+    desc_t d;
+    logic [127:0] noise;
+    noise = {$urandom, $urandom, $urandom, $urandom};
+    d = noise[$bits(desc_t)-1:0];
+    d.tag = TagW'(plan.tag);
+    d.cell_index = CellW'(plan.cell_index);
+    d.carrier = common ? CellW'(plan.cell_index) : CellW'($urandom);
+    d.set = SetW'(set);
+    d.common = common;
+    d.coreset = CoresetW'($urandom % NumCoresets);
+    d.occasion = OccW'($urandom);
+    d.n_cce = NCceW'(random_n_cce());
+    d.n_ci = common ? '0 : CellW'($urandom);
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      int unsigned m_value;
+      int unsigned m_max_value;
+      case ($urandom % 6)
+        0: m_value = 0;
+        1: m_value = 8;
+        default: m_value = $urandom % 9;
+      endcase
+      m_max_value = ($urandom % 3 == 0) ? m_value : m_value + $urandom % (9 - m_value);
+      d.m[level] = MW'(m_value);
+      d.m_max[level] = MW'(m_max_value);
+    end
+    d.vids = 16'($urandom);
+    if (d.vids == 0) d.vids = 16'h0001;
+    d.set_last = 1'b0;
+    return d;
+  endfunction
+
+  function automatic hash_plan new_plan(int unsigned cell_index);
+    hash_plan plan = new();
+    plan.number = plans.size();
+    plan.tag = plans.size() % NumContexts;
+    plan.cell_index = cell_index;
+    plan.frame = cell_frame[cell_index];
+    plan.slot = cell_slot[cell_index];
+    plans.push_back(plan);
+    return plan;
+  endfunction
+
+  // Adds one set of a plan, with one descriptor per occasion and carrier
+  function automatic void add_set(hash_plan plan, desc_t descs[$]);
+    foreach (descs[i]) begin
+      descs[i].set_last = (i == descs.size() - 1);
+      if (!descs[i].common) plan.y_needed[descs[i].coreset] = 1'b1;
+      plan.descs.push_back(descs[i]);
+    end
+  endfunction
+
+  function automatic void random_plan(int unsigned cells_used);
+    hash_plan plan;
+    desc_t set_descs[$];
+    int unsigned cell_index = $urandom % cells_used;
+    int unsigned sets = 1 + $urandom % 4;
+    advance_time(cell_index);
+    plan = new_plan(cell_index);
+    for (int unsigned s = 0; s < sets; s++) begin
+      bit common = (s == 0) ? ($urandom % 2 == 0) : ($urandom % 5 == 0);
+      int unsigned count = 1 + $urandom % 3;
+      set_descs.delete();
+      for (int unsigned i = 0; i < count; i++) set_descs.push_back(random_desc(plan, s, common));
+      add_set(plan, set_descs);
+    end
+  endfunction
+
+  function automatic desc_t fixed_desc(hash_plan plan, int unsigned set, bit common,
+                                       int unsigned coreset, int unsigned n_cce,
+                                       bit [NumLevels-1:0][MW-1:0] m,
+                                       bit [NumLevels-1:0][MW-1:0] m_max, int unsigned n_ci);
+    desc_t d = '0;
+    d.tag = TagW'(plan.tag);
+    d.cell_index = CellW'(plan.cell_index);
+    d.carrier = CellW'(plan.cell_index);
+    d.set = SetW'(set);
+    d.common = common;
+    d.coreset = CoresetW'(coreset);
+    d.occasion = OccW'(set);
+    d.n_cce = NCceW'(n_cce);
+    d.n_ci = CellW'(n_ci);
+    d.m = m;
+    d.m_max = m_max;
+    d.vids = 16'h0003;
+    return d;
+  endfunction
+
+  // M values per level, L = 16 first as in the packed field
+  function automatic bit [NumLevels-1:0][MW-1:0] levels(int unsigned l1, int unsigned l2,
+                                                        int unsigned l4, int unsigned l8,
+                                                        int unsigned l16);
+    return {MW'(l16), MW'(l8), MW'(l4), MW'(l2), MW'(l1)};
+  endfunction
+
+  // Tests
+
+  task automatic test_directed();
+    hash_plan plan;
+    desc_t one[$];
+    cell_cfg[0].hash_d = HashW'(65537);
+    cell_cfg[0].hash_a[0] = HashW'(39827);
+    cell_cfg[0].hash_a[1] = HashW'(39829);
+    cell_cfg[0].hash_a[2] = HashW'(39839);
+    cell_cfg[0].c_rnti = 16'h4601;
+    cell_cfg[0].numerology = 2'd1;
+    cell_frame[0] = 10'd17;
+    cell_slot[0] = 7'd13;
+    plan = new_plan(0);
+
+    // Fewer CCE positions than candidates: M = 8, N = 16, L = 4
+    one = '{fixed_desc(plan, 0, 1'b1, 0, 16, levels(0, 0, 8, 0, 0), levels(0, 0, 8, 0, 0), 0)};
+    add_set(plan, one);
+
+    // floor(N/L) = 1 at every level that has candidates
+    one = '{fixed_desc(plan, 1, 1'b1, 1, 1, levels(8, 0, 0, 0, 0), levels(8, 0, 0, 0, 0), 0),
+            fixed_desc(plan, 1, 1'b1, 1, 3, levels(0, 8, 0, 0, 0), levels(0, 8, 0, 0, 0), 0),
+            fixed_desc(plan, 1, 1'b1, 1, 7, levels(0, 0, 8, 0, 0), levels(0, 0, 8, 0, 0), 0),
+            fixed_desc(plan, 1, 1'b1, 1, 15, levels(0, 0, 0, 8, 0), levels(0, 0, 0, 8, 0), 0),
+            fixed_desc(plan, 1, 1'b1, 1, 31, levels(0, 0, 0, 0, 8), levels(0, 0, 0, 0, 8), 0)};
+    add_set(plan, one);
+
+    // Empty levels, one pulse each, and a set of them alone still ends
+    one = '{fixed_desc(plan, 2, 1'b1, 2, 1, levels(0, 2, 2, 2, 2), levels(0, 2, 2, 2, 2), 0),
+            fixed_desc(plan, 2, 1'b1, 2, 8, levels(1, 1, 1, 1, 1), levels(1, 1, 1, 1, 1), 0)};
+    add_set(plan, one);
+
+    // A set with no candidates at all sends its marker only
+    one = '{fixed_desc(plan, 3, 1'b1, 0, 40, levels(0, 0, 0, 0, 0), levels(0, 0, 0, 0, 0), 0)};
+    add_set(plan, one);
+
+    // User-specific sets with Y, n_CI, M below Mmax and the largest CORESET
+    one = '{fixed_desc(plan, 4, 1'b0, 0, 256, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8), 0),
+            fixed_desc(plan, 4, 1'b0, 1, 256, levels(3, 5, 2, 1, 1), levels(6, 8, 4, 2, 1), 5),
+            fixed_desc(plan, 4, 1'b0, 2, 100, levels(6, 6, 6, 4, 2), levels(8, 8, 8, 8, 8), 7)};
+    add_set(plan, one);
+    one = '{fixed_desc(plan, 5, 1'b0, 2, 16, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8), 3)};
+    add_set(plan, one);
+    one = '{fixed_desc(plan, 6, 1'b0, 1, 2, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8), 1)};
+    add_set(plan, one);
+    run_plans(0);
+    settle();
+  endtask
+
+  // Y jumps across slots and frames, restarts, swaps and several tags on one CORESET
+  task automatic test_y_jumps();
+    int unsigned cell_index;
+    hash_plan plan;
+    desc_t one[$];
+    int unsigned first;
+    bit [SlotW-1:0] slots[$] = '{7'd0, 7'd1, 7'd2, 7'd5, 7'd79, 7'd79, 7'd3, 7'd4, 7'd40, 7'd1};
+    for (int unsigned c = 0; c < Cells; c++) random_cell(c);
+    cell_cfg[0].numerology = 2'd3;
+    cell_cfg[0].hash_d = HashW'(65537);
+    cell_cfg[0].hash_a[1] = HashW'(39829);
+    cell_cfg[0].c_rnti = 16'h3A5C;
+
+    // One CORESET of one cell through a slot sequence, frames 5 and 6 and a wrap to 0
+    for (int unsigned round = 0; round < 3; round++) begin
+      first = plans.size();
+      foreach (slots[i]) begin
+        cell_slot[0] = slots[i];
+        cell_frame[0] = (round == 0) ? 10'd5 : (round == 1) ? 10'd1023 : 10'd0;
+        if (i >= 6) cell_frame[0] = cell_frame[0] + 10'd1;
+        plan = new_plan(0);
+        one = '{fixed_desc(plan, 0, 1'b0, 1, 256, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8),
+                           0)};
+        add_set(plan, one);
+      end
+      y_lead_cycles = (round == 1) ? 600 : 0;
+      run_plans(first);
+    end
+    y_lead_cycles = 0;
+
+    // A swap once y_idle is high must not touch Y values already written
+    for (int unsigned round = 0; round < 6; round++) begin
+      cell_index = $urandom % 3;
+      first = plans.size();
+      advance_time(cell_index);
+      plan = new_plan(cell_index);
+      one = '{fixed_desc(plan, 0, 1'b0, round % 3, 200, levels(8, 8, 8, 8, 8),
+                         levels(8, 8, 8, 8, 8), 0)};
+      add_set(plan, one);
+      y_thread(first, reset_count);
+      while (!y_idle) @(negedge clk);
+      random_cell(cell_index);
+      cell_cfg[cell_index].c_rnti = ~cell_cfg[cell_index].c_rnti;
+      desc_thread(first, reset_count);
+      while (!plan.done && !finished) @(negedge clk);
+    end
+
+    // Several cells and CORESETs, requests running up to three plans ahead
+    first = plans.size();
+    for (int unsigned k = 0; k < 120; k++) begin
+      cell_index = $urandom % 3;
+      advance_time(cell_index);
+      plan = new_plan(cell_index);
+      for (int unsigned p = 0; p < NumCoresets; p++) begin
+        if ($urandom % 2 == 0 && !(p == 2 && plan.descs.size() == 0)) continue;
+        one = '{fixed_desc(plan, p, 1'b0, p, 1 + $urandom % 256, levels(8, 4, 2, 1, 1),
+                           levels(8, 4, 2, 1, 1), $urandom % 8)};
+        add_set(plan, one);
+      end
+      if (k % 40 == 39) begin
+        run_plans(first);
+        settle();
+        random_cell($urandom % 3);
+        first = plans.size();
+      end
+    end
+    desc_gap_percent = 80;
+    run_plans(first);
+    settle();
+  endtask
+
+  // A user-specific descriptor waits for its Y, and Y requests pass while it waits
+  task automatic test_desc_waits_y();
+    hash_plan plan;
+    desc_t one[$];
+    int unsigned first;
+    for (int unsigned c = 0; c < Cells; c++) random_cell(c);
+    cell_cfg[1].hash_d = HashW'(131071);
+    cell_cfg[1].hash_a[2] = HashW'(131070);
+    cell_cfg[1].c_rnti = 16'hBEEF;
+
+    // Right behind its request, with an older Y of the same tag still stored
+    for (int unsigned round = 0; round < 8; round++) begin
+      first = plans.size();
+      advance_time(1);
+      plan = new_plan(1);
+      one = '{fixed_desc(plan, 0, 1'b0, 2, 256, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8),
+                         round % 8)};
+      add_set(plan, one);
+      y_gap_percent = 0;
+      desc_gap_percent = 0;
+      run_plans(first);
+    end
+
+    // Before any request of its tag since reset, so only the later request can release it
+    reset_dut();
+    @(negedge clk);
+    first = plans.size();
+    while (plans.size() % NumContexts != 2) void'(new_plan(0));
+    for (int unsigned k = first; k < plans.size(); k++) plans[k].done = 1'b1;
+    first = plans.size();
+    advance_time(1);
+    plan = new_plan(1);
+    one = '{fixed_desc(plan, 0, 1'b0, 2, 64, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8), 2)};
+    add_set(plan, one);
+    one = '{fixed_desc(plan, 1, 1'b1, 0, 64, levels(2, 2, 2, 2, 2), levels(2, 2, 2, 2, 2), 0)};
+    add_set(plan, one);
+    fork
+      desc_thread_unordered(plan, reset_count);
+    join_none
+    repeat (400) @(negedge clk);
+    check(expected.size() == 0 && !cand_valid_seen, "candidates before the Y request");
+
+    // Requests of other tags and CORESETs are taken while it waits
+    begin
+      y_req_t request;
+      request = '0;
+      request.tag = TagW'(3);
+      request.cell_index = CellW'(1);
+      request.coreset = CoresetW'(2);
+      request.frame = plan.frame;
+      request.slot = plan.slot;
+      request.restart = 1'b1;
+      send_y(request, reset_count);
+      request.tag = TagW'(2);
+      request.coreset = CoresetW'(0);
+      send_y(request, reset_count);
+      repeat (400) @(negedge clk);
+      check(expected.size() == 0 && !cand_valid_seen,
+            "candidates released by a request of another tag or CORESET");
+      request.coreset = CoresetW'(2);
+      send_y(request, reset_count);
+    end
+    plan.y_sent = 1'b1;
+    while (!plan.done && !finished) @(negedge clk);
+    wait fork;
+    settle();
+  endtask
+
+  task automatic desc_thread_unordered(hash_plan plan, input int unsigned run);
+    foreach (plan.descs[i]) send_desc(plan.descs[i], plan.number, run);
+    plan.descs_sent = 1'b1;
+    update_done(plan.number);
+  endtask
+
+  // One candidate per cycle with cand_ready held high
+  task automatic test_throughput();
+    hash_plan plan;
+    desc_t one[$];
+    for (int unsigned c = 0; c < Cells; c++) random_cell(c);
+    ready_percent = 100;
+    y_gap_percent = 0;
+    desc_gap_percent = 0;
+    for (int unsigned k = 0; k < 8; k++) begin
+      advance_time(k % 2);
+      plan = new_plan(k % 2);
+      for (int unsigned s = 0; s < 3; s++) begin
+        one = '{fixed_desc(plan, s, s == 0, s, 256, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8),
+                           s),
+                fixed_desc(plan, s, s == 0, s, 200, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8),
+                           s)};
+        add_set(plan, one);
+      end
+    end
+    run_plans(0);
+    $display("throughput: %0d candidates in %0d cycles", cands_seen,
+             last_cand_cycle - first_cand_cycle + 1);
+    $display("throughput: %0d steps inside a level, %0d of them with a gap", level_steps,
+             level_gaps);
+    $display("throughput: %0d level changes, %0d idle cycles at them", level_changes,
+             level_change_gaps);
+    $display("throughput: %0d descriptor changes, %0d idle cycles at them", desc_changes,
+             desc_change_gaps);
+    check(level_steps > 1000, "too few same-level steps measured");
+    check(level_gaps == 0, $sformatf("%0d gaps inside a level with cand_ready high", level_gaps));
+    settle();
+  endtask
+
+  // Random plans, backpressure on every stream, several cells
+  task automatic test_random(input int unsigned plan_count, input bit with_resets);
+    int unsigned first = 0;
+    int unsigned cells_used = 1 + $urandom % Cells;
+    for (int unsigned c = 0; c < Cells; c++) begin
+      random_cell(c);
+      cell_frame[c] = FrameW'($urandom);
+      cell_slot[c] = '0;
+    end
+    for (int unsigned batch = 0; batch < plan_count / 20; batch++) begin
+      ready_percent = (batch % 4 == 0) ? 100 : 10 + $urandom % 90;
+      y_gap_percent = $urandom % 60;
+      desc_gap_percent = $urandom % 60;
+      first = plans.size();
+      for (int unsigned k = 0; k < 20; k++) random_plan(cells_used);
+      if (with_resets && batch % 2 == 1) begin
+        fork
+          run_plans(first);
+          begin
+            repeat (50 + $urandom % 1500) @(negedge clk);
+            reset_dut(1 + $urandom % 6);
+          end
+        join_any
+        wait fork;
+        // Keep the tags in step with the calendar, which restarts at tag 0 after reset
+        while (plans.size() % NumContexts != 0) begin
+          hash_plan filler = new_plan(0);
+          filler.done = 1'b1;
+        end
+      end else begin
+        run_plans(first);
+        settle();
+        if ($urandom % 3 == 0) random_cell($urandom % cells_used);
+      end
+    end
+    settle();
+  endtask
+
+  initial begin
+    longint unsigned watchdog_arg;
+    int unsigned gating_arg;
+    rst_n = 1'b1;
+    y_valid = 1'b0;
+    desc_valid = 1'b0;
+    y_req = '0;
+    desc = '0;
+    cand_ready = 1'b0;
+    cycle = 0;
+    for (int unsigned c = 0; c < MaxCells; c++) cell_cfg[c] = '0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "directed";
+    if ($value$plusargs("GATING=%d", gating_arg)) gating_on = (gating_arg != 0);
+    watchdog_limit = 2_000_000;
+    if ($value$plusargs("WATCHDOG=%d", watchdog_arg)) watchdog_limit = watchdog_arg;
+    $display("hash %s: watchdog %0d cycles, clock gating %0s", test_name, watchdog_limit,
+             gating_on ? "on" : "off");
+    for (int unsigned c = 0; c < Cells; c++) random_cell(c);
+    flush_model();
+
+    // Power-on reset, asserted before the first clock edge
+    #0.1;
+    rst_n = 1'b0;
+    repeat (4 + $urandom % 8) @(negedge clk);
+    rst_n = 1'b1;
+    just_reset = 1'b1;
+
+    case (test_name)
+      "directed": test_directed();
+      "y_jumps": test_y_jumps();
+      "desc_waits_y": test_desc_waits_y();
+      "throughput": test_throughput();
+      "random": test_random(400, 1'b0);
+      "reset_traffic": test_random(300, 1'b1);
+      default: close_test($sformatf("unknown test %s", test_name));
+    endcase
+    close_test("");
+  end
+
+endmodule

@@ -71,5 +71,9 @@ synth:
 	done; \
 	exit $$status
 
+# One-line RTL faults of dv/mutants/mutants.tsv, each run against its test on a copy of the tree
+mutants:
+	OUT=$(BUILD_DIR)/mutants dv/mutants/run.sh $(MUTANT_UNITS)
+
 clean:
 	rm -rf $(BUILD_DIR)

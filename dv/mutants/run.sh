@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to a copy of the tree and runs its test there.
+# Usage: run.sh [UNIT...]   (default: every unit in the table)
+set -uo pipefail
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+out=${OUT:-build/mutants}
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$out"
+units=" $* "
+
+run_mutant() {
+  local id=$1 unit=$2 file=$4 line=$5 old=$6 new=$7 test=$8
+  local copy="$out/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv tools syn Makefile "$copy"/
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^ *//')
+  if [ "$current" != "$old" ]; then
+    echo "GONE $id $unit $file:$line"
+    return
+  fi
+  local indent
+  indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^ ].*//')
+  NEW="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' \
+    "$copy/$file" > "$copy/$file.mutated" && mv "$copy/$file.mutated" "$copy/$file"
+  printf '%s\n' "$test" > "$copy/mutant.list"
+  (cd "$copy" && OUT=run JOBS=1 dv/run_tests.sh mutant.list > run.log 2>&1)
+  if grep -q '^PASS' "$copy/run/summary.txt" 2>/dev/null; then
+    echo "SURVIVED $id $unit $file:$line"
+  elif grep -qE '^[0-9]+ passed, [1-9][0-9]* failed$|FATAL|[Aa]ssertion' "$copy/run/"*_*.log 2>/dev/null; then
+    echo "KILLED $id $unit $file:$line"
+  else
+    # A build error or a wall-clock time-out is not a kill
+    echo "NORUN $id $unit $file:$line"
+  fi
+}
+export -f run_mutant
+export out
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit class file line old new test; do
+  if [ "$units" = "  " ] || [[ $units == *" $unit "* ]]; then
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test"
+  fi
+done | xargs -0 -n 8 -P "$jobs" bash -c 'run_mutant "$@"' _ | sort | tee "$out/summary.txt"
+
+killed=$(grep -c '^KILLED' "$out/summary.txt")
+gone=$(grep -c '^GONE\|^NORUN' "$out/summary.txt")
+survivors=$(grep '^SURVIVED' "$out/summary.txt" | awk '{print $2}')
+unwaived=0
+for id in $survivors; do
+  grep -q "^$id"$'\t' "$waivers" 2>/dev/null || unwaived=$((unwaived + 1))
+done
+waived=$(( $(echo "$survivors" | grep -c . ) - unwaived ))
+echo "$killed killed, $waived survivors waived, $gone gone or not run"
+echo "$killed passed, $((unwaived + gone)) failed"
+[ "$unwaived" -eq 0 ] && [ "$gone" -eq 0 ] && [ "$(tail -n +2 "$waivers" 2>/dev/null | grep -c .)" -le 2 ]

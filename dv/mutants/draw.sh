@@ -42,7 +42,11 @@ mutate() {
 }
 
 [ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' > "$table"
-next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+removed=dv/mutants/removed.tsv
+[ -f "$removed" ] || printf 'id\tfile\tline\treason\n' > "$removed"
+# Ids are never reused, so the next one follows the highest ever drawn
+last_id=$(tail -q -n +2 "$table" "$removed" | cut -f1 | tr -d 'M' | sort -n | tail -1)
+next_id=$(( 10#${last_id:-0} + 1 ))
 
 draw_class() {
   local class=$1 want=$2 got=0 file line text mutated
@@ -54,6 +58,7 @@ draw_class() {
       [[ $text =~ $control_words ]] && continue
     fi
     cut -f4,5 "$table" | grep -qx "$file"$'\t'"$line" && continue
+    cut -f2,3 "$removed" | grep -qx "$file"$'\t'"$line" && continue
     mutated=$(mutate "$text") || continue
     printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$class" "$file" "$line" \
       "$(echo "$text" | sed 's/^ *//')" "$(echo "$mutated" | sed 's/^ *//')" "$test" >> "$table"

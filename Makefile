@@ -12,7 +12,7 @@ export SIM_RUN SIM_DEFINE SIM_RANDOM_START SIM_SEED JOBS
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # A missing tool fails the run instead of skipping a check
 check-tools:
@@ -71,7 +71,10 @@ synth:
 	done; \
 	exit $$status
 
-# One-line RTL faults of dv/mutants/mutants.tsv, each run against its test on a copy of the tree
+# One-line RTL faults of dv/mutants/mutants.tsv, each run against its test on a copy of the tree.
+# A unit's rows run here once that unit's own tests pass.
+MUTANT_UNITS ?= store calendar hash tracker budget emitter
+
 mutants:
 	OUT=$(BUILD_DIR)/mutants dv/mutants/run.sh $(MUTANT_UNITS)
 

@@ -58,8 +58,10 @@ module cal_top #(
 
   // Reset and clocks
   logic rst_n_sync;
+  logic out_of_reset;
   logic [NumGatedUnits-1:0] unit_idle;
   logic [NumGatedUnits-1:0] gated_clk;
+  logic [NumGatedUnits-1:0] power_enable;
   logic [NumGatedUnits-1:0] enable;
 
   cal_reset_sync u_reset_sync (
@@ -69,12 +71,16 @@ module cal_top #(
       .rst_n_sync(rst_n_sync)
   );
 
-  assign enable = unit_clk_en | {NumGatedUnits{test_mode}};
+  // No port takes or offers a transfer while the pin or its synchronized copy holds reset
+  assign out_of_reset = rst_n && rst_n_sync;
+
+  assign enable = power_enable | {NumGatedUnits{test_mode}};
+  assign unit_clk_en = enable;
 
   for (genvar unit = 0; unit < NumGatedUnits; unit++) begin : g_gate
     cal_clock_gate u_gate (
         .clk        (clk),
-        .enable     (unit_clk_en[unit]),
+        .enable     (power_enable[unit]),
         .test_enable(test_mode),
         .gated_clk  (gated_clk[unit])
     );
@@ -218,10 +224,10 @@ module cal_top #(
   assign pend_ready_masked = pend_ready && enable[UnitEmitter];
 
   // Ports
-  assign pready = store_pready && enable[UnitStore];
-  assign res_tready = feedback_res_tready && enable[UnitFeedback];
-  assign job_tvalid = emitter_job_tvalid & {NumLanes{enable[UnitEmitter]}};
-  assign ce_tvalid = emitter_ce_tvalid && enable[UnitEmitter];
+  assign pready = store_pready && enable[UnitStore] && out_of_reset;
+  assign res_tready = feedback_res_tready && enable[UnitFeedback] && out_of_reset;
+  assign job_tvalid = emitter_job_tvalid & {NumLanes{enable[UnitEmitter] && out_of_reset}};
+  assign ce_tvalid = emitter_ce_tvalid && enable[UnitEmitter] && out_of_reset;
 
   // Power control
   logic apb_to_feedback;
@@ -244,7 +250,7 @@ module cal_top #(
       .wake_hash    (wake_hash),
       .wake_budget  (wake_budget),
       .wake_feedback(wake_feedback),
-      .unit_clk_en  (unit_clk_en)
+      .unit_clk_en  (power_enable)
   );
 
   // Configuration store

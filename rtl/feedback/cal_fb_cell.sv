@@ -7,7 +7,7 @@
 module cal_fb_cell (
     input  logic                                         clk,
     input  logic                                         rst_n,
-    input  cal_pkg::cell_cfg_t                           cfg,
+    input  cal_pkg::cell_cfg_t                           live_cfg,
     input  logic                                         tick,
     input  logic                                         result,
     input  cal_pkg::indication_e                         indication,
@@ -25,6 +25,38 @@ module cal_fb_cell (
   import cal_pkg::*;
 
   localparam int unsigned Positions = MaxDelay + 1;
+
+  // Feedback settings of the cell
+  typedef struct packed {
+    logic [DelayW-1:0]        switch_delay;
+    logic [DelayW-1:0]        skip_delay;
+    logic [DelayW-1:0]        fallback_delay;
+    logic [TimerW-1:0]        fallback_timer;
+    logic [2:0][SkipDurW-1:0] skip_duration;
+  } feedback_cfg_t;
+
+  // A swap lands some cycles after the tick that carries it, at a point the ports cannot see. We
+  // therefore take the settings at each tick of the cell and hold them until the next one, so new
+  // settings reach the delay lines exactly at the first tick after the swap.
+  feedback_cfg_t live_settings;
+  feedback_cfg_t held_settings;
+  feedback_cfg_t cfg;
+
+  assign live_settings.switch_delay = live_cfg.switch_delay;
+  assign live_settings.skip_delay = live_cfg.skip_delay;
+  assign live_settings.fallback_delay = live_cfg.fallback_delay;
+  assign live_settings.fallback_timer = live_cfg.fallback_timer;
+  assign live_settings.skip_duration = live_cfg.skip_duration;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_settings <= '0;
+    end else if (tick) begin
+      held_settings <= live_settings;
+    end
+  end
+
+  assign cfg = tick ? live_settings : held_settings;
 
   typedef struct packed {
     logic valid;
@@ -182,7 +214,7 @@ module cal_fb_cell (
   // The cell reads only its delay and duration settings
   logic unused_cfg;
 
-  assign unused_cfg = ^cfg;
+  assign unused_cfg = ^live_cfg;
 
 `ifndef SYNTHESIS
   // Checkers sample rst_n in delayed terms, which are not flops of the design

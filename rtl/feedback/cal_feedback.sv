@@ -44,6 +44,9 @@ module cal_feedback #(
 );
 
   import cal_pkg::*;
+
+  // The emitter reports a plan done two cycles after the handshake of its last beat
+  localparam int unsigned DoneLatency = 2;
   import cal_regs_pkg::*;
 
   localparam int unsigned NumCells = Cfg.NumCells;
@@ -244,7 +247,7 @@ module cal_feedback #(
     cal_fb_cell u_cell (
         .clk              (clk),
         .rst_n            (rst_n),
-        .cfg              (cell_cfg[c]),
+        .live_cfg         (cell_cfg[c]),
         .tick             (tick_hit_p5[c]),
         .result           (found_hit_p5[c]),
         .indication       (indication_p5),
@@ -367,7 +370,7 @@ module cal_feedback #(
     end
     if (done_q) begin
       elapsed_cell_q <= done_cell_q;
-      elapsed_q      <= done_now_q - done_arrival_q;
+      elapsed_q      <= done_now_q - done_arrival_q - StampW'(DoneLatency);
     end
   end
 

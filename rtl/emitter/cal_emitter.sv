@@ -647,7 +647,8 @@ module cal_emitter #(
   // Id check timing
   assert property (ret_valid |-> ##IdCheckLatency ret_rsp_valid);
   assert property (ret_rsp_valid |-> $past(ret_valid, IdCheckLatency));
-  assert property (ret_valid |-> pools_ready);
+  // In the reduced build results can come before the bitmap clear ends, and nothing is outstanding
+  assert property (ret_valid && !pools_ready |-> ##IdCheckLatency !ret_rsp_outstanding);
 
   // Inputs
   assign level_mask = CceW'(level_size(ent.level)) - 1'b1;

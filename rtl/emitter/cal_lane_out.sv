@@ -100,10 +100,40 @@ module cal_lane_out #(
     end
   end
 
-  // Ids taken but not yet accepted by the lane
+  // Ids handed to the lane in the last cycles
+  //
+  // A result counts only for a job that the lane had before the result arrived. The id check
+  // runs three cycles after the result's port cycle, so ids handed over in those cycles are
+  // reported as taken, to avoid freeing a job that the result cannot belong to.
+  localparam int unsigned RecentDepth = 3;
+
+  logic [RecentDepth-1:0]               recent_valid;
+  logic [RecentDepth-1:0][LaneIdxW-1:0] recent_index;
+  logic                                 recent_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_valid <= '0;
+    end else begin
+      recent_valid <= {recent_valid[RecentDepth-2:0], tvalid && tready};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    recent_index <= {recent_index[RecentDepth-2:0], head.data[LaneIdxW-1:0]};
+  end
+
+  always_comb begin
+    recent_hit = 1'b0;
+    for (int i = 0; i < RecentDepth; i++) begin
+      recent_hit |= recent_valid[i] && (recent_index[i] == query_index);
+    end
+  end
+
+  // Ids taken but not yet accepted by the lane, or accepted too recently
   assign query_hit = (hold_valid && (hold_data[LaneIdxW-1:0] == query_index))
       || (head_valid && (head.data[LaneIdxW-1:0] == query_index))
-      || (tail_valid && (tail.data[LaneIdxW-1:0] == query_index));
+      || (tail_valid && (tail.data[LaneIdxW-1:0] == query_index)) || recent_hit;
 
   assign room = !hold_valid || !tail_valid;
   assign held = hold_valid && !hold_last;

@@ -43,6 +43,9 @@ class cal_ref_model;
   // cells
   cal_ref_bank shadow[MaxCells];
   cal_ref_bank active[MaxCells];
+  // Feedback settings as taken at each cell's latest tick (new settings reach the feedback rules
+  // at the first tick after a swap)
+  cal_ref_bank fb_bank[MaxCells];
   bit configured[MaxCells];
   bit pending[MaxCells];
   bit refused[MaxCells];
@@ -51,6 +54,14 @@ class cal_ref_model;
   bit [31:0] counters[MaxCells][NumCounters];
   bit [3:0] events[MaxCells];
   bit [3:0] events_unknown[MaxCells];
+  // The block raises a plan's status bits some cycles after the tick, so a clear of such a bit
+  // between the tick and the plan's end leaves it unknown until the plan is over
+  longint unsigned stamp;
+  longint unsigned irq_clear_stamp[5];
+  longint unsigned event_clear_stamp[MaxCells][4];
+  int unsigned overflow_open;
+  int unsigned cell_overflow_open[MaxCells];
+  int unsigned cell_dropped_open[MaxCells];
   bit late_unknown[MaxCells];
   bit [31:0] last_plan_word[MaxCells];
 
@@ -92,6 +103,7 @@ class cal_ref_model;
     for (int c = 0; c < MaxCells; c++) begin
       shadow[c] = new();
       active[c] = new();
+      fb_bank[c] = new();
     end
     errors = 0;
     plans_checked = 0;
@@ -112,6 +124,9 @@ class cal_ref_model;
     cell_active = '0;
     irq_status = '0;
     irq_unknown = '0;
+    stamp = 0;
+    overflow_open = 0;
+    for (int b = 0; b < 5; b++) irq_clear_stamp[b] = 0;
     irq_enable = '0;
     tick_errors = '0;
     stale_results = '0;
@@ -119,6 +134,7 @@ class cal_ref_model;
     for (int c = 0; c < MaxCells; c++) begin
       shadow[c].clear();
       active[c].clear();
+      fb_bank[c].clear();
       configured[c] = 0;
       pending[c] = 0;
       refused[c] = 0;
@@ -127,6 +143,9 @@ class cal_ref_model;
       for (int i = 0; i < NumCounters; i++) counters[c][i] = '0;
       events[c] = '0;
       events_unknown[c] = '0;
+      cell_overflow_open[c] = 0;
+      cell_dropped_open[c] = 0;
+      for (int b = 0; b < 4; b++) event_clear_stamp[c][b] = 0;
       late_unknown[c] = 0;
       last_plan_word[c] = '0;
       swap_window[c] = 0;
@@ -242,6 +261,7 @@ class cal_ref_model;
   extern function void observed(cal_ref_plan plan, longint unsigned cycle);
   extern function void try_finalize(cal_ref_plan plan);
   extern function void finalize(cal_ref_plan plan);
+  extern function void settle_status(cal_ref_plan plan);
   extern function void prune();
   extern function void drain_check();
   extern function int unsigned finish();

@@ -17,6 +17,8 @@ class cal_ref_plan;
   int unsigned kept[$];
   int unsigned dropped[$];
   bit common_overflow;
+  // model event count when the plan was recorded, to order it against status clears
+  longint unsigned record_stamp;
   int unsigned kept_cands;
   int unsigned kept_cces;
   bit level_empty;

@@ -46,13 +46,14 @@ function void cal_ref_model::tick_dropped(longint unsigned cycle);
 endfunction
 
 function void cal_ref_model::feedback_step(int unsigned cell_index);
-  cal_ref_bank bank = active[cell_index];
+  cal_ref_bank bank = fb_bank[cell_index];
   longint unsigned key = (tick_index[cell_index] << 3) | cell_index;
   bit do_switch = switch_due.exists(key);
   bit switch_to = do_switch ? switch_due[key] : 1'b0;
   bit do_fallback = fallback_due.exists(key);
   bit do_skip = skip_due.exists(key);
   int unsigned skip_index = do_skip ? skip_due[key] : 0;
+  bank.copy_from(active[cell_index]);
   switch_due.delete(key);
   fallback_due.delete(key);
   skip_due.delete(key);
@@ -273,6 +274,13 @@ endfunction
 function void cal_ref_model::record_plan(cal_ref_plan plan);
   int unsigned c = plan.cell_index;
   bit stop;
+  stamp++;
+  plan.record_stamp = stamp;
+  if (plan.common_overflow) begin
+    overflow_open++;
+    cell_overflow_open[c]++;
+  end
+  if (plan.dropped.size() != 0) cell_dropped_open[c]++;
   count(c, CntPlannedSlots);
   count(c, CntKeptCandidates, plan.kept_cands);
   count(c, CntDroppedSets, plan.dropped.size());

@@ -89,6 +89,9 @@ function bit cal_ref_model::global_access(bit write, bit [15:0] addr, bit [31:0]
       if (write && bytes[0]) begin
         irq_status &= ~wdata[4:0];
         irq_unknown &= ~wdata[4:0];
+        stamp++;
+        for (int b = 0; b < 5; b++) if (wdata[b]) irq_clear_stamp[b] = stamp;
+        if (wdata[IrqCommonOverflow] && overflow_open != 0) irq_unknown[IrqCommonOverflow] = 1;
       end
       exp_rdata = {27'd0, irq_status};
       cmp_mask[4:0] = ~irq_unknown;
@@ -214,6 +217,12 @@ function bit cal_ref_model::counter_access(int unsigned cell_index, int unsigned
         if (strb[0]) begin
           events[cell_index] &= ~wdata[3:0];
           events_unknown[cell_index] &= ~wdata[3:0];
+          stamp++;
+          for (int b = 0; b < 4; b++) if (wdata[b]) event_clear_stamp[cell_index][b] = stamp;
+          if (wdata[EvCommonOverflow] && cell_overflow_open[cell_index] != 0)
+            events_unknown[cell_index][EvCommonOverflow] = 1;
+          if (wdata[EvSetDropped] && cell_dropped_open[cell_index] != 0)
+            events_unknown[cell_index][EvSetDropped] = 1;
         end
         return 0;
       end

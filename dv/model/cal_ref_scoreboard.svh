@@ -29,7 +29,7 @@ function void cal_ref_model::result(longint unsigned cycle, bit [63:0] data);
   if (!found) return;
 
   count(cell_index, CntResultsFound);
-  bank = active[cell_index];
+  bank = fb_bank[cell_index];
   fallback_left[cell_index] = 16'(bank.fallback_timer());
   case (indication)
     IndSwitchGroup0, IndSwitchGroup1:
@@ -280,6 +280,7 @@ function void cal_ref_model::finalize(cal_ref_plan plan);
   longint unsigned latency;
   plan.finalized = 1;
   plans_checked++;
+  settle_status(plan);
   if (!plan.has_output()) return;
 
   foreach (plan.jobs[i])
@@ -365,4 +366,29 @@ function int unsigned cal_ref_model::finish();
     $display("[cal_ref] %0d accesses landed in a swap window and were not fully predicted",
              hazards);
   return errors;
+endfunction
+
+// Once a plan is over, its status bits are set in the block for sure, unless a clear came after
+// the plan was recorded, in which case the bit stays unknown until the next clear
+function void cal_ref_model::settle_status(cal_ref_plan plan);
+  int unsigned c = plan.cell_index;
+  if (plan.common_overflow) begin
+    overflow_open--;
+    cell_overflow_open[c]--;
+    if (irq_clear_stamp[IrqCommonOverflow] < plan.record_stamp) begin
+      irq_status[IrqCommonOverflow] = 1;
+      irq_unknown[IrqCommonOverflow] = 0;
+    end
+    if (event_clear_stamp[c][EvCommonOverflow] < plan.record_stamp) begin
+      events[c][EvCommonOverflow] = 1;
+      events_unknown[c][EvCommonOverflow] = 0;
+    end
+  end
+  if (plan.dropped.size() != 0) begin
+    cell_dropped_open[c]--;
+    if (event_clear_stamp[c][EvSetDropped] < plan.record_stamp) begin
+      events[c][EvSetDropped] = 1;
+      events_unknown[c][EvSetDropped] = 0;
+    end
+  end
 endfunction

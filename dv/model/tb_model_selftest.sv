@@ -720,6 +720,8 @@ module tb_model_selftest;
     every_slot(model, 0, 1, set_word0(1, 0, 0, 0, 1, user_groups), 41, 0, m_word(1, 0, 0, 0, 0));
     write(model, AddrCellActive, 1);
     commit(model, 0);
+    // The swap reaches the feedback settings at the tick after the one that carries it
+    void'(tick_feed(model, 0, 1023, 9));
   endfunction
 
   function automatic void check_plan_sets(cal_ref_plan plan, int unsigned expected[$],

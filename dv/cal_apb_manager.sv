@@ -1,0 +1,122 @@
+// APB4 manager for firmware accesses
+module cal_apb_manager (
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic [15:0] paddr,
+    output logic        psel,
+    output logic        penable,
+    output logic        pwrite,
+    output logic [31:0] pwdata,
+    output logic [3:0]  pstrb,
+    output logic [2:0]  pprot,
+    input  logic [31:0] prdata,
+    input  logic        pready,
+    input  logic        pslverr
+);
+
+  typedef struct {
+    bit        write;
+    bit [15:0] addr;
+    bit [31:0] wdata;
+    bit [3:0]  strb;
+  } request_t;
+
+  typedef struct {
+    bit [31:0] rdata;
+    bit        error;
+    bit        done;
+  } response_t;
+
+  int unsigned max_wait_cycles = 20000;
+  int unsigned stuck_accesses;
+  int unsigned aborted_accesses;
+  int unsigned idle_percent = 0;
+
+  // One process runs the bus. Callers queue a request and wait for their ticket, which keeps
+  // every call site small where the simulator inlines tasks.
+  bit [52:0] requests[$];
+  bit [31:0] response_rdata[int unsigned];
+  bit [1:0] response_flags[int unsigned];
+  int unsigned tickets_issued;
+  int unsigned tickets_done;
+
+  initial begin
+    paddr = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+  end
+
+  initial begin
+    forever begin
+      bit [52:0] request;
+      bit [31:0] rdata;
+      bit error;
+      bit done;
+      int unsigned waited;
+
+      while (requests.size() == 0) @(posedge clk);
+      request = requests.pop_front();
+      while (idle_percent != 0 && ($urandom % 100) < idle_percent) @(posedge clk);
+      rdata = '0;
+      error = 1'b0;
+      done = 1'b0;
+
+      // Setup phase
+      pwrite <= request[52];
+      paddr <= request[51:36];
+      pwdata <= request[52] ? request[35:4] : $urandom;
+      pstrb <= request[52] ? request[3:0] : 4'd0;
+      pprot <= 3'($urandom);
+      psel <= 1'b1;
+      penable <= 1'b0;
+      @(posedge clk);
+
+      // Access phase, cut short by reset
+      penable <= 1'b1;
+      waited = 0;
+      forever begin
+        @(posedge clk);
+        if (!rst_n) begin
+          aborted_accesses++;
+          break;
+        end
+        if (pready) begin
+          rdata = prdata;
+          error = pslverr;
+          done = 1'b1;
+          break;
+        end
+        waited++;
+        if (waited > max_wait_cycles) begin
+          stuck_accesses++;
+          $display("ERROR: APB access to 0x%04h held for more than %0d cycles", request[51:36],
+                   max_wait_cycles);
+          break;
+        end
+      end
+      psel <= 1'b0;
+      penable <= 1'b0;
+      response_rdata[tickets_done] = rdata;
+      response_flags[tickets_done] = {done, error};
+      tickets_done++;
+    end
+  end
+
+  // Returns done = 0 when reset cut the access short or pready never came.
+  task automatic access(input bit write, input bit [15:0] addr, input bit [31:0] wdata,
+                        input bit [3:0] strb, output bit [31:0] rdata, output bit error,
+                        output bit done);
+    int unsigned ticket = tickets_issued++;
+    requests.push_back({write, addr, wdata, strb});
+    wait (tickets_done > ticket);
+    rdata = response_rdata[ticket];
+    {done, error} = response_flags[ticket];
+    response_rdata.delete(ticket);
+    response_flags.delete(ticket);
+  endtask
+
+endmodule

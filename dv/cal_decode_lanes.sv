@@ -1,0 +1,325 @@
+// Decode lane models and the shared result stream
+module cal_decode_lanes #(
+    parameter int Lanes = 2,
+    parameter int JobWidth = 128,
+    parameter int Cells = 8
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic [Lanes-1:0]                 job_tvalid,
+    output logic [Lanes-1:0]                 job_tready,
+    input  logic [Lanes-1:0][JobWidth-1:0]   job_tdata,
+    input  logic [Lanes-1:0]                 job_tlast,
+    output logic                             res_tvalid,
+    input  logic                             res_tready,
+    output logic [63:0]                      res_tdata
+);
+
+  typedef struct {
+    bit [15:0]       id;
+    int unsigned     lane;
+    int unsigned     carrier;
+    int unsigned     cell_index;
+    int unsigned     frame;
+    int unsigned     slot;
+    longint unsigned accepted;
+    longint unsigned due;
+    bit              held;
+  } job_t;
+
+  localparam bit Flagship = (JobWidth == 128);
+
+  job_t pending[$];
+  int unsigned in_lane[Lanes];
+  longint unsigned now;
+
+  // Knobs
+  int unsigned busy_percent[Lanes];
+  int unsigned capacity = 1024;
+  int unsigned min_latency = 2;
+  int unsigned max_latency = 120;
+  int unsigned found_percent = 40;
+  int unsigned indication_percent = 25;
+  int unsigned stale_percent = 0;
+  int unsigned bogus_percent = 0;
+  int unsigned bad_cell_percent = 0;
+  int unsigned current_epoch = 0;
+  bit auto_results = 1'b1;
+  bit paused = 1'b0;
+  bit freeze = 1'b0;
+  bit hold_next[Lanes];
+
+  // Counts
+  longint unsigned jobs_seen[Lanes];
+  longint unsigned jobs_since_hold[Lanes];
+  longint unsigned results_sent;
+  int unsigned stale_sent;
+  int unsigned bogus_sent;
+  int unsigned bad_cell_sent;
+  int unsigned lane_bit_errors;
+  int unsigned id_reuse_errors;
+  int unsigned held_count;
+  bit [15:0] held_id;
+
+  // Result on the stream
+  bit presenting;
+  bit presenting_bogus;
+  bit [63:0] presented;
+
+  initial begin
+    job_tready = '0;
+    res_tvalid = 1'b0;
+    res_tdata = '0;
+    now = 0;
+    presenting = 1'b0;
+    presenting_bogus = 1'b0;
+    for (int l = 0; l < Lanes; l++) begin
+      busy_percent[l] = 0;
+      in_lane[l] = 0;
+      hold_next[l] = 1'b0;
+      jobs_seen[l] = 0;
+      jobs_since_hold[l] = 0;
+    end
+  end
+
+  function automatic job_t decode_job(int unsigned lane, bit [JobWidth-1:0] data);
+    job_t job;
+    bit [127:0] wide;
+    wide = 128'(data);
+    job.id = wide[15:0];
+    job.lane = lane;
+    if (Flagship) begin
+      job.cell_index = wide[18:16];
+      job.carrier = wide[21:19];
+      job.frame = wide[94:85];
+      job.slot = wide[101:95];
+    end else begin
+      job.cell_index = 0;
+      job.carrier = 0;
+      job.frame = 0;
+      job.slot = wide[53:47];
+    end
+    job.accepted = now;
+    job.held = 1'b0;
+    job.due = now + min_latency + (max_latency > min_latency ?
+        $urandom % (max_latency - min_latency + 1) : 0);
+    return job;
+  endfunction
+
+  function automatic bit [63:0] result_word(bit [15:0] id, int unsigned cell_index, bit found,
+                                            bit [2:0] indication);
+    bit [63:0] word;
+    word = {$urandom, $urandom};
+    word[15:0] = id;
+    word[18:16] = 3'(cell_index);
+    word[19] = found;
+    word[22:20] = indication;
+    return word;
+  endfunction
+
+  function automatic bit [2:0] random_indication();
+    if (($urandom % 100) >= indication_percent) return 3'd0;
+    return 3'(1 + $urandom % 7);
+  endfunction
+
+  function automatic bit is_outstanding(int unsigned lane, bit [12:0] index);
+    foreach (pending[i]) if (pending[i].lane == lane && pending[i].id[12:0] == index) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit [63:0] stale_result();
+    bit [15:0] id;
+    id = 16'($urandom);
+    if (pending.size() > 0 && ($urandom % 2)) id = pending[$urandom % pending.size()].id;
+    id[15:14] = 2'(current_epoch + 1 + $urandom % 3);
+    return result_word(id, $urandom % 8, $urandom % 2, 3'($urandom));
+  endfunction
+
+  // An id that is not outstanding: a free index, or lane 1 in a one-lane build
+  function automatic bit [63:0] bogus_result();
+    bit [15:0] id;
+    do begin
+      id = 16'($urandom);
+      id[15:14] = 2'(current_epoch);
+      if (Lanes == 1 && ($urandom % 2)) id[13] = 1'b0;
+    end while (id[13] < Lanes && is_outstanding(id[13], id[12:0]));
+    return result_word(id, $urandom % 8, $urandom % 2, 3'($urandom));
+  endfunction
+
+  function automatic bit take_result(int unsigned index, output bit [63:0] word);
+    job_t job;
+    int unsigned cell_index;
+    job = pending[index];
+    pending.delete(index);
+    in_lane[job.lane]--;
+    cell_index = job.carrier;
+    if (Cells < 8 && bad_cell_percent != 0 && ($urandom % 100) < bad_cell_percent) begin
+      cell_index = Cells + $urandom % (8 - Cells);
+      bad_cell_sent++;
+    end
+    word = result_word(job.id, cell_index, ($urandom % 100) < found_percent, random_indication());
+    return 1'b1;
+  endfunction
+
+  // Picks a released result, out of order across and within lanes
+  function automatic bit pick_result(output bit [63:0] word);
+    int unsigned size = pending.size();
+    if (size == 0) return 1'b0;
+    for (int attempt = 0; attempt < 6; attempt++) begin
+      int unsigned index = $urandom % size;
+      if (!pending[index].held && pending[index].due <= now) return take_result(index, word);
+    end
+    for (int unsigned index = 0; index < size && index < 48; index++)
+      if (!pending[index].held && pending[index].due <= now) return take_result(index, word);
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    bit [63:0] word;
+    now++;
+
+    // Job handshakes. The testbench counts a job offered in reset as an error, and the lane
+    // does not take it.
+    for (int l = 0; l < Lanes; l++) begin
+      if (job_tvalid[l] && job_tready[l] && rst_n) begin
+        job_t job;
+        job = decode_job(l, job_tdata[l]);
+        if (job.id[13] != 1'(l)) lane_bit_errors++;
+        if (is_outstanding(l, job.id[12:0]) && pending_epoch(l, job.id) == job.id[15:14])
+          id_reuse_errors++;
+        if (hold_next[l]) begin
+          job.held = 1'b1;
+          hold_next[l] = 1'b0;
+          held_count++;
+          held_id = job.id;
+          jobs_since_hold[l] = 0;
+        end else begin
+          jobs_since_hold[l]++;
+        end
+        pending.push_back(job);
+        in_lane[l]++;
+        jobs_seen[l]++;
+      end
+    end
+
+    // Result handshake
+    if (res_tvalid && res_tready) begin
+      presenting = 1'b0;
+      presenting_bogus = 1'b0;
+      results_sent++;
+    end
+
+    // Next result
+    if (!presenting && !paused && auto_results) begin
+      if (stale_percent != 0 && ($urandom % 100) < stale_percent) begin
+        presented = stale_result();
+        presenting = 1'b1;
+        stale_sent++;
+      end else if (bogus_percent != 0 && ($urandom % 100) < bogus_percent) begin
+        presented = bogus_result();
+        presenting = 1'b1;
+        presenting_bogus = 1'b1;
+        bogus_sent++;
+      end else if (pick_result(word)) begin
+        presented = word;
+        presenting = 1'b1;
+      end
+    end
+    res_tvalid <= presenting;
+    res_tdata <= presenting ? presented : {$urandom, $urandom};
+
+    // Lane readiness. No job may meet a made-up id in the same cycle, so lanes stall meanwhile.
+    for (int l = 0; l < Lanes; l++) begin
+      job_tready[l] <= !freeze && !presenting_bogus && in_lane[l] < capacity &&
+          (busy_percent[l] == 0 || ($urandom % 100) >= busy_percent[l]);
+    end
+  end
+
+  // Test controls
+
+  task automatic send_word(input bit [63:0] word, input bit bogus = 1'b0);
+    while (presenting) @(posedge clk);
+    presented = word;
+    presenting = 1'b1;
+    presenting_bogus = bogus;
+    while (presenting) @(posedge clk);
+  endtask
+
+  // Returns the result of the oldest unheld job of a carrier, with the given found and indication
+  task automatic answer_carrier(input int unsigned carrier, input bit found,
+                                input bit [2:0] indication, output bit sent);
+    bit [63:0] word;
+    sent = 1'b0;
+    foreach (pending[i]) begin
+      if (pending[i].carrier == carrier && !pending[i].held) begin
+        job_t job = pending[i];
+        pending.delete(i);
+        in_lane[job.lane]--;
+        word = result_word(job.id, carrier, found, indication);
+        sent = 1'b1;
+        break;
+      end
+    end
+    if (sent) send_word(word);
+  endtask
+
+  // Answers every unheld job with nothing found, which leaves the feedback state alone
+  task automatic answer_all_empty();
+    while (1) begin
+      bit [63:0] word;
+      int index = -1;
+      foreach (pending[i]) begin
+        if (!pending[i].held) begin
+          index = i;
+          break;
+        end
+      end
+      if (index < 0) break;
+      word = result_word(pending[index].id, pending[index].carrier, 1'b0, 3'($urandom));
+      in_lane[pending[index].lane]--;
+      pending.delete(index);
+      send_word(word);
+    end
+  endtask
+
+  function automatic int unsigned pending_for(int unsigned carrier);
+    int unsigned count = 0;
+    foreach (pending[i]) if (pending[i].carrier == carrier) count++;
+    return count;
+  endfunction
+
+  function automatic bit [1:0] pending_epoch(int unsigned lane, bit [15:0] id);
+    foreach (pending[i]) if (pending[i].lane == lane && pending[i].id[12:0] == id[12:0])
+      return pending[i].id[15:14];
+    return ~id[15:14];
+  endfunction
+
+  function automatic int unsigned pending_held();
+    int unsigned count = 0;
+    foreach (pending[i]) if (pending[i].held) count++;
+    return count;
+  endfunction
+
+  function automatic void release_held();
+    foreach (pending[i]) begin
+      if (pending[i].held) begin
+        pending[i].held = 1'b0;
+        pending[i].due = now;
+      end
+    end
+  endfunction
+
+  function automatic bit idle();
+    return pending.size() == 0 && !presenting;
+  endfunction
+
+  function automatic void set_busy(int unsigned percent);
+    for (int l = 0; l < Lanes; l++) busy_percent[l] = percent;
+  endfunction
+
+  function automatic void forget_all();
+    pending.delete();
+    for (int l = 0; l < Lanes; l++) in_lane[l] = 0;
+  endfunction
+
+endmodule

@@ -1,0 +1,1424 @@
+// Tests, included in tb_top and selected with +TEST=name
+
+localparam int unsigned Target1Limit = 8000;
+localparam int unsigned Target3SlotCycles = 53125;
+
+function automatic int unsigned plusarg_or(string name, int unsigned fallback);
+  int unsigned value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  return fallback;
+endfunction
+
+function automatic longint unsigned default_watchdog(string name);
+  case (name)
+    "random_slots":
+    return longint'(plusarg_or("SLOTS", 20000)) * 3000 + 5_000_000;
+    "idle_slots": return longint'(plusarg_or("SLOTS", 1000)) * (Target3SlotCycles + 2000) + 5_000_000;
+    "drx_gap", "reset_traffic", "target1": return 20_000_000;
+    default: return 10_000_000;
+  endcase
+endfunction
+
+function automatic bit [31:0] build_word();
+  return {15'd0, CrossCarrier, 8'(JobWidth / 8), 4'(Lanes), 4'(Cells)};
+endfunction
+
+function automatic bit [7:0] all_cells();
+  return 8'((1 << Cells) - 1);
+endfunction
+
+// Traffic knobs
+
+function automatic void traffic_defaults();
+  u_lanes.set_busy(20);
+  u_lanes.min_latency = 2;
+  u_lanes.max_latency = 150;
+  u_lanes.found_percent = 40;
+  u_lanes.indication_percent = 25;
+  u_lanes.auto_results = 1'b1;
+  u_lanes.paused = 1'b0;
+  u_estimator.busy_percent = 20;
+endfunction
+
+function automatic void traffic_clean();
+  u_lanes.set_busy(0);
+  u_lanes.min_latency = 1;
+  u_lanes.max_latency = 24;
+  u_lanes.found_percent = 0;
+  u_lanes.indication_percent = 0;
+  u_lanes.auto_results = 1'b1;
+  u_lanes.paused = 1'b0;
+  u_estimator.busy_percent = 0;
+endfunction
+
+// Waits until every plan the model expects output from has finished and the lanes have
+// answered every job. A block that stops short is given 20,000 quiet cycles before the model
+// reports what is missing.
+task automatic wait_drained(input int unsigned quiet = 64);
+  forever begin
+    @(posedge clk);
+    if (u_lanes.idle() && !res_tvalid && quiet_cycles >= quiet && model.pending_plans() == 0)
+      break;
+    if (quiet_cycles >= 20000) break;
+  end
+endtask
+
+// Outputs quiet, for tests that hold results back
+task automatic wait_outputs_quiet(input int unsigned quiet = 24);
+  forever begin
+    @(posedge clk);
+    if (quiet_cycles >= quiet && !res_tvalid) break;
+  end
+endtask
+
+task automatic check_last_plan(input int unsigned cell_index, input int unsigned candidates,
+                               input int unsigned cces, input int unsigned dropped,
+                               input string what);
+  wait_drained(48);
+  rd_expect(counter_reg(cell_index, OffLastPlan), {4'(dropped), 12'(cces), 16'(candidates)}, '1,
+            {"LAST_PLAN ", what});
+endtask
+
+task automatic expect_cell_status(input int unsigned cell_index, input bit [31:0] expected,
+                                  input bit [31:0] mask, input string what);
+  rd_expect(cell_reg(cell_index, OffCellStatus), expected, mask, what);
+endtask
+
+// Common closing: drain, registers, model
+task automatic end_test();
+  note("end_test");
+  u_lanes.release_held();
+  u_lanes.freeze = 1'b0;
+  u_lanes.paused = 1'b0;
+  u_lanes.auto_results = 1'b1;
+  u_lanes.stale_percent = 0;
+  u_lanes.bogus_percent = 0;
+  u_lanes.bad_cell_percent = 0;
+  u_estimator.freeze = 1'b0;
+  wait_drained(64);
+  repeat (32) @(posedge clk);
+  model.drain_check();
+  fw_read_all();
+  check(irq == model.irq_expected(), $sformatf("irq pin %0d", irq));
+  check(idle_output_errors == 0,
+        $sformatf("%0d cycles with a transfer offered in reset or start-up", idle_output_errors));
+  check(stream_rule_errors == 0,
+        $sformatf("%0d stream beats changed or dropped before ready", stream_rule_errors));
+  check(unknown_errors == 0, $sformatf("%0d cycles with unknown outputs", unknown_errors));
+  check(u_lanes.lane_bit_errors == 0,
+        $sformatf("%0d jobs on the wrong lane", u_lanes.lane_bit_errors));
+  check(u_lanes.id_reuse_errors == 0,
+        $sformatf("%0d job ids reused while outstanding", u_lanes.id_reuse_errors));
+  check(u_apb.stuck_accesses == 0, $sformatf("%0d APB accesses stuck", u_apb.stuck_accesses));
+  close_test("");
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "smoke_one_cell": test_smoke_one_cell();
+    "one_cell_directed": test_one_cell_directed();
+    "commit_during_planning": test_commit_during_planning();
+    "commit_refusals": test_commit_refusals();
+    "reset_traffic": test_reset_traffic();
+    "slow_job": test_slow_job();
+    "eight_cells": test_eight_cells();
+    "cross_carrier": test_cross_carrier();
+    "feedback_rules": test_feedback_rules();
+    "drx_gap": test_drx_gap();
+    "bad_results": test_bad_results();
+    "target1": test_target1();
+    "random_slots": test_random_slots();
+    "idle_slots": test_idle_slots();
+    "test_mode": test_test_mode();
+    default: close_test({"no test named ", name});
+  endcase
+endtask
+
+// Configurations used by several tests
+
+function automatic cell_cfg_t smoke_cell(int unsigned numerology);
+  cell_cfg_t cfg = empty_cell(numerology);
+  cfg.sets[0] = every_slot_set(0, 0, 1'b1, 0, 8'd41, 8'd0, levels(0, 0, 4, 2, 1));
+  cfg.sets[1] = every_slot_set(1, 2, 1'b0, 0, 8'd41, 8'd57, levels(2, 2, 2, 1, 0));
+  return cfg;
+endfunction
+
+// Ten sets of five levels with eight candidates, two DCI sizes, eight occasions
+function automatic cell_cfg_t worst_cell(int unsigned numerology, bit all_256);
+  cell_cfg_t cfg = empty_cell(numerology);
+  int unsigned occasion_coreset[8] = '{0, 0, 0, 1, 1, 1, 2, 2};
+  int unsigned occasion_symbol[8] = '{0, 3, 6, 1, 4, 9, 0, 10};
+  cfg.coreset[0].n_cce = all_256 ? 9'd256 : 9'd136;
+  cfg.coreset[0].duration = 2'd1;
+  cfg.coreset[1].n_cce = all_256 ? 9'd256 : 9'd160;
+  cfg.coreset[1].duration = 2'd1;
+  cfg.coreset[2].n_cce = all_256 ? 9'd256 : 9'd192;
+  cfg.coreset[2].duration = 2'd2;
+  for (int k = 0; k < NumSets; k++) begin
+    bit common = (k < 2);
+    bit [7:0] size0 = (k < 8) ? 8'd40 : 8'd44;
+    bit [7:0] size1 = (k < 8) ? 8'd56 : 8'd60;
+    cfg.sets[k] = every_slot_set(occasion_coreset[k % 8], occasion_symbol[k % 8], common,
+                                 common ? 0 : k - 2, size0, size1, levels(8, 8, 8, 8, 8));
+  end
+  return cfg;
+endfunction
+
+// A dense random cell that plans in most slots
+function automatic cell_cfg_t busy_cell(int unsigned numerology, int unsigned limit_mode);
+  gen_knobs_t knobs = default_knobs(numerology);
+  knobs.dense_percent = 90;
+  knobs.limit_mode = limit_mode;
+  knobs.enabled_sets = urange(3, NumSets);
+  return random_cell(knobs);
+endfunction
+
+// Bring-up of a set of cells with given configurations
+task automatic bring_up(input bit [7:0] mask, input int unsigned epoch);
+  fw_start(epoch);
+  for (int c = 0; c < Cells; c++) if (mask[c]) fw_follow_cell(c, $urandom);
+  fw_configure_cells(mask);
+  fw_set_active(mask);
+endtask
+
+// smoke_one_cell
+
+task automatic test_smoke_one_cell();
+  fw_start(1);
+
+  rd_expect(RegId, 32'h43414C31, '1, "ID");
+  rd_expect(RegBuild, build_word(), '1, "BUILD");
+  rd_expect(RegDeadline, 32'd8000, '1, "DEADLINE after reset");
+  rd_expect(RegEpoch, 32'd1, '1, "EPOCH");
+  wr_expect(RegId, 32'h0, 1'b1, "write to ID");
+  wr_expect(RegStatus, 32'h0, 1'b1, "write to STATUS");
+  wr_expect(16'h0200, 32'h0, 1'b1, "unmapped global address");
+  wr_expect(counter_reg(0, OffTicks), 32'h0, 1'b1, "write to TICKS");
+  if (Cells == 1) begin
+    wr_expect(cell_reg(1, OffLimits), 32'h0, 1'b1, "cell 1 outside the build");
+    rd_expect(RegCellActive, 32'h0, '1, "CELL_ACTIVE before");
+    wr(RegCellActive, 32'hFF);
+    rd_expect(RegCellActive, 32'h1, '1, "CELL_ACTIVE bits outside the build");
+    wr(RegCellActive, 32'h0);
+  end
+
+  fw_cfg[0] = smoke_cell(1);
+  fw_follow_cell(0);
+  fw_configure_cells(8'h01);
+  rd_expect(RegStatus, 32'h0001_0001, 32'h00FF_FF01, "STATUS configured");
+  fw_set_active(8'h01);
+  traffic_defaults();
+  u_timing.run_slots(24, 1500);
+endtask
+
+// one_cell_directed
+
+task automatic test_one_cell_directed();
+  cell_cfg_t cfg;
+  bit accepted;
+
+  fw_start(2);
+  traffic_defaults();
+  u_lanes.indication_percent = 0;
+  u_timing.set_cell(0, 0, 17, 3);
+
+  // Three CORESETs, several first symbols, two DCI sizes
+  cfg = empty_cell(0);
+  cfg.coreset[0].n_cce = 9'd48;
+  cfg.coreset[0].duration = 2'd1;
+  cfg.coreset[1].n_cce = 9'd24;
+  cfg.coreset[1].duration = 2'd2;
+  cfg.coreset[2].n_cce = 9'd96;
+  cfg.coreset[2].duration = 2'd3;
+  cfg.sets[0] = every_slot_set(0, 0, 1'b1, 0, 8'd39, 8'd0, levels(0, 0, 4, 2, 1));
+  cfg.sets[0].symbols[7] = 1'b1;
+  cfg.sets[1] = every_slot_set(1, 0, 1'b0, 3, 8'd39, 8'd51, levels(6, 6, 2, 2, 1));
+  cfg.sets[1].symbols[4] = 1'b1;
+  cfg.sets[1].symbols[10] = 1'b1;
+  cfg.sets[2] = every_slot_set(2, 0, 1'b0, 1, 8'd51, 8'd0, levels(1, 2, 4, 3, 2));
+  cfg.sets[2].symbols[11] = 1'b1;
+  cfg.sets[3] = every_slot_set(2, 0, 1'b1, 0, 8'd39, 8'd51, levels(0, 0, 2, 1, 1));
+  fw_configure(0, cfg, accepted);
+  check(accepted, "three CORESET configuration accepted");
+  fw_set_active(8'h01);
+  u_timing.run_slots(6, 2500);
+
+  // Fewer CCE positions than candidates: N = 6 wraps L = 1, 2, 4 and empties L = 8, 16
+  cfg = empty_cell(0);
+  cfg.coreset[0].n_cce = 9'd6;
+  cfg.sets[0] = every_slot_set(0, 0, 1'b0, 0, 8'd44, 8'd0, levels(8, 8, 8, 2, 1));
+  cfg.sets[1] = every_slot_set(0, 5, 1'b1, 0, 8'd44, 8'd0, levels(8, 4, 3, 1, 0));
+  fw_clear_irq();
+  fw_configure(0, cfg, accepted);
+  check(accepted, "small CORESET configuration accepted");
+  u_timing.run_slots(4, 2500);
+  wait_drained(48);
+  rd_expect(counter_reg(0, OffCellEvents), 32'h4, 32'h4, "level_empty event");
+
+  // Identical candidates from two common sets and from two user-specific sets. Each set
+  // covers its CORESET fully (N = L·M), so the counts do not depend on Y.
+  cfg = empty_cell(0);
+  cfg.coreset[1].n_cce = 9'd8;
+  cfg.coreset[2].n_cce = 9'd8;
+  cfg.sets[0] = every_slot_set(1, 0, 1'b1, 0, 8'd40, 8'd0, levels(8, 4, 2, 1, 0));
+  cfg.sets[1] = every_slot_set(1, 0, 1'b1, 0, 8'd40, 8'd0, levels(8, 4, 2, 1, 0));
+  cfg.sets[2] = every_slot_set(2, 0, 1'b0, 0, 8'd40, 8'd0, levels(8, 4, 2, 1, 0));
+  cfg.sets[3] = every_slot_set(2, 0, 1'b0, 1, 8'd40, 8'd0, levels(8, 4, 2, 1, 0));
+  fw_configure(0, cfg, accepted);
+  check(accepted, "duplicate sets accepted");
+  u_timing.run_slots(3, 2500);
+  check_last_plan(0, 30, 16, 0, "identical sets merge");
+
+  // Limits. Set 1 fills both limits to 16, set 2 adds one candidate and no CCE, set 3 adds one
+  // candidate and one CCE, set 4 repeats set 1 and would fit on its own.
+  cfg = empty_cell(0);
+  cfg.coreset[0].n_cce = 9'd8;
+  cfg.coreset[1].n_cce = 9'd8;
+  cfg.coreset[2].n_cce = 9'd1;
+  cfg.sets[0] = every_slot_set(0, 0, 1'b1, 0, 8'd40, 8'd0, levels(8, 0, 0, 0, 0));
+  cfg.sets[1] = every_slot_set(1, 0, 1'b0, 0, 8'd40, 8'd0, levels(8, 0, 0, 0, 0));
+  cfg.sets[2] = every_slot_set(1, 0, 1'b0, 1, 8'd40, 8'd0, levels(0, 0, 0, 1, 0));
+  cfg.sets[3] = every_slot_set(2, 0, 1'b0, 2, 8'd40, 8'd0, levels(1, 0, 0, 0, 0));
+  cfg.sets[4] = every_slot_set(1, 0, 1'b0, 3, 8'd40, 8'd0, levels(8, 0, 0, 0, 0));
+
+  cfg.cand_limit = 11'd16;
+  cfg.cce_limit = 12'd100;
+  fw_configure(0, cfg, accepted);
+  u_timing.run_slots(3, 2500);
+  check_last_plan(0, 16, 16, 3, "exact candidate limit, next set over by one candidate");
+
+  cfg.cand_limit = 11'd100;
+  cfg.cce_limit = 12'd16;
+  fw_configure(0, cfg, accepted);
+  u_timing.run_slots(3, 2500);
+  check_last_plan(0, 17, 16, 2, "exact CCE limit, next set over by one CCE");
+
+  cfg.cand_limit = 11'd17;
+  cfg.cce_limit = 12'd16;
+  fw_configure(0, cfg, accepted);
+  u_timing.run_slots(3, 2500);
+  check_last_plan(0, 17, 16, 2, "both limits exact");
+
+  cfg.cand_limit = 11'd0;
+  cfg.cce_limit = 12'd0;
+  cfg.sets[0].enable = 1'b0;
+  fw_configure(0, cfg, accepted);
+  u_timing.run_slots(2, 2500);
+  check_last_plan(0, 0, 0, 4, "zero limits drop every user-specific set");
+
+  // Common sets alone over a limit
+  cfg.sets[0].enable = 1'b1;
+  cfg.sets[5] = every_slot_set(1, 0, 1'b1, 0, 8'd40, 8'd0, levels(8, 0, 0, 0, 0));
+  cfg.cand_limit = 11'd10;
+  cfg.cce_limit = 12'd100;
+  fw_clear_irq();
+  fw_configure(0, cfg, accepted);
+  u_timing.run_slots(2, 2500);
+  check_last_plan(0, 16, 16, 4, "common overflow keeps common sets, drops the rest");
+  rd_expect(RegIrqStatus, 32'h4, 32'h4, "IRQ_STATUS.common_overflow");
+  rd_expect(counter_reg(0, OffCellEvents), 32'h3, 32'h3, "common_overflow and set_dropped");
+endtask
+
+// commit_during_planning
+
+task automatic test_commit_during_planning();
+  cell_cfg_t first;
+  cell_cfg_t second;
+  cell_cfg_t third;
+  bit [31:0] status;
+  bit [31:0] data;
+  longint unsigned jobs_before;
+
+  // Results carry no indication and find nothing, so the feedback state does not depend on
+  // when a swap lands inside the block
+  fw_start(0);
+  traffic_defaults();
+  u_lanes.found_percent = 0;
+  u_lanes.set_busy(70);
+  u_estimator.busy_percent = 60;
+  first = worst_cell(2, 1'b0);
+  fw_cfg[0] = first;
+  fw_follow_cell(0);
+  fw_configure_cells(8'h01);
+  fw_set_active(8'h01);
+
+  // Commit while the plan is streaming
+  second = busy_cell(2, LimitMedium);
+  fw_update_cell(0, second);
+  fw_cfg[0] = second;
+  jobs_before = u_lanes.jobs_seen[0];
+  u_timing.tick_cell_now(0);
+  while (u_lanes.jobs_seen[0] == jobs_before) @(posedge clk);
+  fw_request_commit(0, status);
+  check(status[0], "commit pending while the plan streams");
+  check(job_tvalid != '0 || ce_tvalid, "plan still streaming at the commit");
+
+  // Shadow write after the commit bit: refused, shadow unchanged
+  wr_expect(cell_reg(0, OffLimits), 32'h0000_0001, 1'b1, "shadow write while pending");
+  rd(cell_reg(0, OffLimits), data);
+  check(data == setting_value(second, 0), "shadow kept after the refused write");
+  wr_expect(RegEpoch, 32'd3, 1'b1, "EPOCH after a commit request");
+
+  // The next tick carries the commit
+  u_timing.tick_cell_now(0);
+  fw_wait_commit(0, 200, status);
+  check(status[1] && !status[2], "commit took effect");
+  u_timing.run_slots(3, 3000);
+
+  // Withdrawal before the next tick
+  third = busy_cell(2, LimitAny);
+  fw_update_cell(0, third);
+  fw_request_commit(0, status);
+  if (status[0]) begin
+    wr(cell_reg(0, OffCommit), 32'd0);
+    expect_cell_status(0, 32'h0, 32'h1, "commit withdrawn");
+  end
+  fw_cfg[0] = third;
+  u_timing.run_slots(3, 3000);
+
+  // Commit requests racing ticks at small random offsets
+  for (int attempt = 0; attempt < 12; attempt++) begin
+    cell_cfg_t next = busy_cell(2, LimitAny);
+    wait_drained(8);
+    fw_update_cell(0, next);
+    fw_cfg[0] = next;
+    fork
+      fw_request_commit(0, status);
+      begin
+        repeat ($urandom % 24) @(posedge clk);
+        u_timing.tick_cell_now(0);
+      end
+    join
+    u_timing.run_slots(2, 2000);
+    fw_wait_commit(0, 50, status);
+  end
+  u_timing.run_slots(3, 3000);
+endtask
+
+// commit_refusals
+
+function automatic cell_cfg_t refusal_base();
+  cell_cfg_t cfg = empty_cell(1);
+  cfg.sets[0] = every_slot_set(0, 0, 1'b1, 0, 8'd40, 8'd0, levels(0, 0, 2, 1, 0));
+  cfg.sets[1] = every_slot_set(1, 2, 1'b0, 0, 8'd40, 8'd52, levels(2, 2, 2, 1, 1));
+  cfg.sets[2] = every_slot_set(2, 0, 1'b0, 1, 8'd52, 8'd0, levels(1, 1, 1, 1, 0));
+  return cfg;
+endfunction
+
+// Breaks exactly one validation rule, or two for the lowest-code case (code 0)
+function automatic cell_cfg_t break_rule(cell_cfg_t cfg, int unsigned code);
+  case (code)
+    ReasonNumerology: cfg.numerology = 3'(urange(4, 7));
+    ReasonPeriodicity: cfg.sets[1].periodicity = chance(50) ? 12'd0 : 12'(urange(2561, 4095));
+    ReasonOffset: begin
+      cfg.sets[1].periodicity = 12'd20;
+      cfg.sets[1].offset = chance(50) ? 12'd20 : 12'd21;
+    end
+    ReasonDuration: begin
+      cfg.sets[2].periodicity = 12'd10;
+      cfg.sets[2].duration = chance(50) ? 12'd0 : 12'd11;
+    end
+    ReasonM: cfg.sets[1].m[urange(0, 4)] = 4'(urange(9, 15));
+    ReasonNcce: cfg.coreset[1].n_cce = chance(50) ? 9'd0 : 9'(urange(257, 511));
+    ReasonLimit: begin
+      if (chance(50)) cfg.cand_limit = 11'(urange(1001, 2047));
+      else cfg.cce_limit = 12'(urange(2049, 4095));
+    end
+    ReasonSymbol: begin
+      cfg.coreset[2].duration = 2'd3;
+      cfg.sets[2].symbols = 14'(1 << urange(12, 13));
+    end
+    ReasonHash: begin
+      if (chance(50)) cfg.hash_d = 17'(urange(0, 1));
+      else cfg.hash_a[urange(0, 2)] = cfg.hash_d + 17'(urange(0, 3));
+    end
+    ReasonPriority: cfg.sets[2].prio = cfg.sets[1].prio;
+    ReasonOccasions: cfg.sets[0].symbols = 14'h01FF;
+    ReasonDciSize: cfg.sets[2].dci_size0 = 8'd0;
+    ReasonCoreset: begin
+      case (urange(0, 2))
+        0: cfg.coreset[2].enable = 1'b0;
+        1: cfg.sets[2].coreset = 2'd3;
+        default: cfg.coreset[2].duration = 2'd0;
+      endcase
+    end
+    ReasonVariants: begin
+      for (int k = 3; k < NumSets; k++)
+        cfg.sets[k] = every_slot_set(0, 0, 1'b0, k, 8'(60 + 2 * k), 8'(61 + 2 * k),
+                                     levels(1, 0, 0, 0, 0));
+    end
+    default: begin
+      cfg.sets[2].m[0] = 4'd12;
+      cfg.sets[1].dci_size0 = 8'd0;
+    end
+  endcase
+  return cfg;
+endfunction
+
+task automatic refuse_at_request(input int unsigned cell_index, input int unsigned code,
+                                 input int unsigned expected);
+  cell_cfg_t bad = break_rule(fw_cfg[cell_index], code);
+  bit [31:0] status;
+  check(shadow_reason(bad) == expected,
+        $sformatf("testbench rule check for code %0d gives %0d", code, shadow_reason(bad)));
+  fw_write_cell(cell_index, bad);
+  fw_request_commit(cell_index, status);
+  check(status[0] == 1'b0 && status[2] && !status[3] && status[7:4] == 4'(expected),
+        $sformatf("cell %0d refusal code %0d: CELL_STATUS 0x%08h", cell_index, expected, status));
+  rd_expect(cell_reg(cell_index, OffCommit), 32'h0, 32'h1, "COMMIT clear after refusal");
+  rd_expect(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS.commit_refused");
+  check(irq, "irq raised by a refusal");
+  wr(RegIrqStatus, 32'h1);
+  rd_expect(RegIrqStatus, 32'h0, 32'h1, "IRQ_STATUS.commit_refused cleared");
+endtask
+
+// Commits a cell that passes the request and expects the swap to refuse it
+task automatic refuse_at_swap(input int unsigned cell_index, input cell_cfg_t cfg,
+                              input int unsigned expected, input string what);
+  bit [31:0] status;
+  bit was_configured = fw_configured[cell_index];
+  fw_write_cell(cell_index, cfg);
+  fw_request_commit(cell_index, status);
+  check(status[0], {what, ": commit passes validation"});
+  u_timing.tick_cell_now(cell_index);
+  fw_wait_commit(cell_index, 50, status);
+  check(status[2] && status[3] && status[7:4] == 4'(expected) && status[1] == was_configured,
+        $sformatf("%s: CELL_STATUS 0x%08h, expected refusal %0d at the swap", what, status,
+                  expected));
+  wr(RegIrqStatus, 32'h1);
+endtask
+
+task automatic test_commit_refusals();
+  int unsigned codes[14] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15};
+  cell_cfg_t cfg;
+  cell_cfg_t base;
+  bit accepted;
+
+  fw_start(1);
+  wr(RegIrqEnable, 32'h01);
+  traffic_defaults();
+  for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 1, c * 3, c);
+
+  // Refusals at the request on an unconfigured cell
+  fw_cfg[0] = refusal_base();
+  check(shadow_reason(fw_cfg[0]) == ReasonNone, "base configuration valid");
+  foreach (codes[i]) refuse_at_request(0, codes[i], codes[i]);
+  refuse_at_request(0, 0, ReasonM);
+  wr_expect(RegEpoch, 32'd2, 1'b1, "EPOCH after the first commit request");
+
+  // The same on a live cell, whose old tables keep planning
+  fw_configure(0, fw_cfg[0], accepted);
+  check(accepted, "cell 0 configured");
+  fw_set_active(8'h01);
+  for (int i = 0; i < 5; i++) begin
+    int unsigned code = codes[$urandom % 14];
+    refuse_at_request(0, code, code);
+    u_timing.run_slots(2, 1500);
+  end
+  fw_cfg[0] = refusal_base();
+  fw_write_cell(0, fw_cfg[0]);
+
+  if (Cells == 1) begin
+    cfg = fw_cfg[0];
+    cfg.scheduled = 1'b1;
+    cfg.sched_cell = 3'd0;
+    refuse_at_swap(0, cfg, ReasonScheduling, "scheduling in the reduced build");
+    cfg.sched_cell = 3'd1;
+    refuse_at_swap(0, cfg, ReasonScheduling, "scheduled by a cell outside the build");
+    fw_write_cell(0, fw_cfg[0]);
+    u_timing.run_slots(4, 1500);
+    return;
+  end
+
+  // Scheduling rules at the swap
+  base = refusal_base();
+  cfg = scheduled_member(base, 2, 1, 4);
+  refuse_at_swap(2, cfg, ReasonScheduling, "scheduled by itself");
+  cfg = scheduled_member(base, 5, 1, 4);
+  refuse_at_swap(2, cfg, ReasonScheduling, "scheduled by an unconfigured cell");
+
+  fw_configure(1, scheduled_member(base, 0, 2, 4), accepted);
+  check(accepted, "cell 1 scheduled by cell 0");
+  cfg = scheduled_member(base, 1, 3, 4);
+  refuse_at_swap(2, cfg, ReasonScheduling, "scheduled by a scheduled cell");
+  fw_configure(3, base, accepted);
+  cfg = scheduled_member(base, 3, 1, 4);
+  refuse_at_swap(0, cfg, ReasonScheduling, "cell 0 schedules cell 1");
+  fw_set_active(8'h0B);
+  u_timing.run_slots(4, 2000);
+
+  // Group variants: cell 0 and seven members with two sizes each make 16, one more is 17
+  base = refusal_base();
+  for (int k = 0; k < NumSets; k++) base.sets[k].enable = 1'b0;
+  base.sets[0] = every_slot_set(0, 0, 1'b0, 0, 8'd20, 8'd21, levels(1, 1, 0, 0, 0));
+  base.sets[1] = every_slot_set(1, 0, 1'b0, 1, 8'd20, 8'd21, levels(1, 0, 0, 0, 0));
+  base.sets[0].scrambling_class = 1'b1;
+  base.sets[1].scrambling_class = 1'b1;
+  fw_configure(0, base, accepted);
+  check(accepted, "group base configured");
+  for (int c = 1; c < 8; c++) begin
+    cfg = scheduled_member(base, 0, c, 2);
+    cfg.sets[0].enable = 1'b1;
+    cfg.sets[0].dci_size0 = 8'(20 + 2 * c);
+    cfg.sets[0].dci_size1 = 8'(21 + 2 * c);
+    cfg.sets[1].enable = 1'b0;
+    fw_configure(c, cfg, accepted);
+    check(accepted, $sformatf("member %0d accepted, group variants %0d", c, 2 * c + 2));
+  end
+  cfg = fw_cfg[7];
+  cfg.sets[1].enable = 1'b1;
+  cfg.sets[1].dci_size0 = 8'd20;
+  cfg.sets[1].dci_size1 = 8'd36;
+  refuse_at_swap(7, cfg, ReasonVariants, "17 group variants");
+  fw_write_cell(7, fw_cfg[7]);
+  fw_set_active(8'hFF);
+  u_timing.run_slots(6, 2500);
+endtask
+
+// reset_traffic
+
+localparam int ResetMidTraffic = 0;
+localparam int ResetDuringAccess = 1;
+localparam int ResetDuringCommit = 2;
+localparam int ResetDuringClear = 3;
+localparam int ResetDuringResults = 4;
+localparam int ResetStalled = 5;
+
+// Runs the first cycles out of reset: a tick and an APB read wait through the clear and
+// land in the first cycle after it, and a held result is accepted there too.
+task automatic first_cycle_after_reset(input bit [63:0] held_result);
+  bit [31:0] status;
+  repeat (24) @(posedge clk);
+  fork
+    begin
+      u_timing.hold_until_ready(0, u_timing.frame[0], u_timing.slot[0], 1);
+      u_timing.advance(0);
+    end
+    rd(RegStatus, status);
+    u_lanes.send_word(held_result);
+  join
+  check(status[0], "STATUS read in the first cycle reports init_done");
+endtask
+
+task automatic test_reset_traffic();
+  int unsigned epoch = 1;
+  bit [7:0] mask;
+  bit [31:0] status;
+  bit [63:0] held;
+
+  mask = (Cells == 1) ? 8'h01 : 8'h0F;
+  for (int c = 0; c < Cells; c++) fw_cfg[c] = busy_cell(1, LimitAny);
+  fw_start(epoch);
+  for (int c = 0; c < Cells; c++) if (mask[c]) fw_follow_cell(c, $urandom);
+  fw_configure_cells(mask);
+  fw_set_active(mask);
+
+  for (int kind = 0; kind < 6; kind++) begin
+    traffic_defaults();
+    u_lanes.min_latency = 1500;
+    u_lanes.max_latency = 4000;
+    note($sformatf("reset case %0d", kind));
+    u_timing.run_slots(3, 400);
+
+    case (kind)
+      ResetMidTraffic: begin
+        repeat (urange(1, 300)) @(posedge clk);
+        u_lanes.paused = 1'b1;
+        reset_dut(urange(1, 12));
+      end
+      ResetDuringAccess: begin
+        u_lanes.paused = 1'b1;
+        fork
+          wr(cell_reg(3 % Cells, OffLimits), $urandom);
+          begin
+            while (!psel) @(posedge clk);
+            repeat ($urandom % 2) @(posedge clk);
+            reset_dut(urange(1, 12));
+          end
+        join
+      end
+      ResetDuringCommit: begin
+        u_lanes.paused = 1'b1;
+        fw_write_cell(0, busy_cell(1, LimitAny));
+        fork
+          wr(cell_reg(0, OffCommit), 32'd1);
+          begin
+            while (!(psel && paddr == cell_reg(0, OffCommit))) @(posedge clk);
+            repeat ($urandom % 3) @(posedge clk);
+            reset_dut(urange(1, 12));
+          end
+        join
+      end
+      ResetDuringClear: begin
+        u_lanes.paused = 1'b1;
+        reset_dut(urange(1, 12));
+        repeat (urange(5, 150)) @(posedge clk);
+        reset_dut(urange(1, 12));
+      end
+      ResetDuringResults: begin
+        u_lanes.min_latency = 1;
+        u_lanes.max_latency = 10;
+        // Make sure a result is still to come, since short latencies may have drained the lanes
+        while (u_lanes.pending.size() == 0) u_timing.run_slots(1, 400);
+        while (!(res_tvalid && res_tready)) @(posedge clk);
+        repeat ($urandom % 4) @(posedge clk);
+        u_lanes.paused = 1'b1;
+        reset_dut(urange(1, 12));
+      end
+      default: begin
+        u_timing.throttle = 1'b0;
+        u_lanes.freeze = 1'b1;
+        u_estimator.freeze = 1'b1;
+        u_timing.run_slots(2, 300);
+        u_lanes.paused = 1'b1;
+        reset_dut(urange(1, 12));
+        u_lanes.freeze = 1'b0;
+        u_estimator.freeze = 1'b0;
+        u_timing.throttle = 1'b1;
+      end
+    endcase
+
+    // A result of a job from before the reset, under the old epoch
+    held = u_lanes.result_word({2'(epoch), 14'($urandom)}, 0, 1'b1, 3'd0);
+    if (u_lanes.pending.size() > 0) held = u_lanes.result_word(u_lanes.pending[0].id, 0, 1'b1, 0);
+    first_cycle_after_reset(held);
+
+    // Recovery: new epoch, tables again, then let the old results come back as stale
+    epoch = (epoch + 1) % 4;
+    fw_start(epoch);
+    for (int c = 0; c < Cells; c++) if (mask[c]) fw_cfg[c] = busy_cell(1, LimitAny);
+    fw_configure_cells(mask);
+    fw_set_active(mask);
+    u_lanes.paused = 1'b0;
+    u_lanes.min_latency = 2;
+    u_lanes.max_latency = 200;
+    u_timing.run_slots(4, 1200);
+    wait_drained(32);
+  end
+endtask
+
+// slow_job
+
+task automatic test_slow_job();
+  bit [7:0] mask = (Cells == 1) ? 8'h01 : 8'h03;
+  for (int c = 0; c < Cells; c++) fw_cfg[c] = busy_cell(0, LimitLoose);
+  bring_up(mask, 3);
+  traffic_defaults();
+  u_lanes.hold_next[0] = 1'b1;
+  while (u_lanes.held_count == 0) u_timing.run_slot(0, 1500);
+  note($sformatf("holding job 0x%04h on lane 0", u_lanes.held_id));
+  while (u_lanes.jobs_since_hold[0] < 600) u_timing.run_slot(0, 1500);
+  check(u_lanes.pending_held() == 1, "held job still outstanding after 600 jobs");
+  u_lanes.release_held();
+  u_timing.run_slots(4, 1500);
+endtask
+
+// eight_cells
+
+int unsigned late_seen[8];
+bit late_timed[8];
+
+task automatic test_eight_cells();
+  int unsigned numerologies[8] = '{0, 0, 1, 1, 2, 2, 3, 3};
+  for (int c = 0; c < Cells; c++) fw_cfg[c] = busy_cell(numerologies[c], LimitAny);
+  bring_up(all_cells(), 1);
+  traffic_defaults();
+
+  // Every cell in consecutive cycles
+  u_timing.run_slots(16, 900, 1'b1);
+
+  // Lanes and estimator stalled while 16 ticks arrive, so plans pile up in the block
+  wait_drained(32);
+  u_timing.throttle = 1'b0;
+  u_lanes.freeze = 1'b1;
+  u_estimator.freeze = 1'b1;
+  u_timing.run_slots(4, 40);
+  repeat (3000) @(posedge clk);
+  u_lanes.freeze = 1'b0;
+  u_estimator.freeze = 1'b0;
+  wait_drained(32);
+  u_timing.throttle = 1'b1;
+
+  // Heavier backpressure with short slots and a tight deadline, so that plans run late
+  wait_drained(32);
+  wr(RegDeadline, 32'd300);
+  u_lanes.set_busy(60);
+  u_estimator.busy_percent = 50;
+  plan_timing_reset();
+  plan_timing_on = 1'b1;
+  u_timing.run_slots(24, 600, 1'b1);
+  wait_drained(32);
+  plan_timing_on = 1'b0;
+  rd_expect(RegIrqStatus, 32'h8, 32'h8, "IRQ_STATUS.late_plan");
+  for (int c = 0; c < Cells; c++) begin
+    int unsigned late = 0;
+    late_timed[c] = 1'b1;
+    for (int s = 0; s < 128; s++) begin
+      if (!plan_open[c][s]) continue;
+      // A plan that sends nothing cannot be timed at the ports
+      if (plan_done_cycle[c][s] == plan_tick_cycle[c][s]) late_timed[c] = 1'b0;
+      if (plan_done_cycle[c][s] == plan_tick_cycle[c][s]) continue;
+      if (plan_done_cycle[c][s] - plan_tick_cycle[c][s] > 300) late++;
+      if (plan_done_cycle[c][s] - plan_tick_cycle[c][s] inside {[298 : 302]})
+        note($sformatf("cell %0d slot %0d took %0d cycles", c, s,
+                       plan_done_cycle[c][s] - plan_tick_cycle[c][s]));
+    end
+    late_seen[c] = late;
+  end
+  wr(RegDeadline, 32'd8000);
+  for (int c = 0; c < Cells; c++)
+    if (late_timed[c])
+      rd_expect(counter_reg(c, OffLatePlans), late_seen[c], '1,
+                $sformatf("cell %0d LATE_PLANS against the plans timed at the ports", c));
+
+  // Tick queue driven full. Every tick plans a common set and nothing can leave while the
+  // streams are frozen. Fifteen ticks go first and the block is given time to take what it can
+  // into planning, so that no tick of the burst after them can free a place. Every drop is
+  // then in a suffix of the burst.
+  for (int c = 0; c < Cells; c++) fw_cfg[c] = smoke_cell(numerologies[c]);
+  fw_configure_cells(all_cells());
+  wait_drained(32);
+  queue_full_burst(48);
+endtask
+
+task automatic queue_full_burst(input int unsigned count);
+  bit [31:0] errors_seen;
+  int unsigned dropped;
+  u_timing.throttle = 1'b0;
+  u_lanes.freeze = 1'b1;
+  u_estimator.freeze = 1'b1;
+  tick_buffer_on = 1'b1;
+  for (int i = 0; i < count; i++) begin
+    u_timing.tick_cell_now(i % Cells);
+    repeat (i == 14 ? 8000 : 40) @(posedge clk);
+  end
+  tick_buffer_on = 1'b0;
+  repeat (32) @(posedge clk);
+  apb_bypass_next = 1'b1;
+  rd(RegTickErrors, errors_seen);
+  dropped = errors_seen - model.tick_errors;
+  note($sformatf("queue full: %0d of %0d ticks dropped", dropped, count));
+  check(dropped >= 1 && dropped <= count - 16,
+        $sformatf("queue full: %0d of %0d ticks dropped, queue holds 16", dropped, count));
+  if (dropped > count) dropped = count;
+  replay_ticks(count - dropped);
+  u_lanes.freeze = 1'b0;
+  u_estimator.freeze = 1'b0;
+  wait_drained(32);
+  u_timing.throttle = 1'b1;
+endtask
+
+// cross_carrier
+
+task automatic test_cross_carrier();
+  cell_cfg_t base;
+  bit sent;
+
+  if (Cells == 1) begin
+    note("no cross-carrier scheduling in this build");
+    fw_start(0);
+    return;
+  end
+
+  // Cell 0 schedules 1 and 2, cell 3 schedules 4, the rest stand alone
+  base = busy_cell(1, LimitLoose);
+  for (int k = 0; k < NumSets; k++) base.sets[k].common = 1'b0;
+  for (int k = 0; k < NumSets; k++) base.sets[k].prio = 4'(k);
+  base.sets[0].common = 1'b1;
+  fw_cfg[0] = base;
+  fw_cfg[1] = base;
+  fw_cfg[1].scheduled = 1'b1;
+  fw_cfg[1].sched_cell = 3'd0;
+  fw_cfg[1].rnti = 16'h0777;
+  fw_cfg[2] = scheduled_member(base, 0, (base.n_ci + 3) % 8, 8);
+  fw_cfg[3] = busy_cell(1, LimitMedium);
+  fw_cfg[4] = scheduled_member(fw_cfg[3], 3, 5, 6);
+  for (int c = 5; c < 8; c++) fw_cfg[c] = busy_cell(1, LimitAny);
+
+  fw_start(2);
+  for (int c = 0; c < 8; c++) fw_follow_cell(c, 7);
+  fw_configure_cells(8'b1110_1001);
+  fw_configure_cells(8'b0001_0110);
+  fw_set_active(8'hFF);
+  traffic_defaults();
+  u_lanes.indication_percent = 0;
+  u_timing.run_slots(6, 1500);
+
+  // Group switch of scheduled cell 1 and skip of scheduled cell 2, cell 0 keeps monitoring
+  u_lanes.auto_results = 1'b0;
+  wait_outputs_quiet(24);
+  u_lanes.answer_all_empty();
+  for (int i = 0; i < 10 && (u_lanes.pending_for(1) == 0 || u_lanes.pending_for(2) == 0); i++)
+  begin
+    u_lanes.answer_all_empty();
+    u_timing.run_slot(0, 1500);
+  end
+  u_lanes.answer_carrier(1, 1'b1, 3'd2, sent);
+  if (!sent) note("no job of carrier 1 to answer");
+  u_lanes.answer_carrier(2, 1'b1, 3'd5, sent);
+  if (!sent) note("no job of carrier 2 to answer");
+  u_lanes.auto_results = 1'b1;
+  u_timing.run_slots(8, 1500);
+
+  // Back to group 0, then random indications everywhere
+  u_lanes.auto_results = 1'b0;
+  for (int i = 0; i < 10 && u_lanes.pending_for(1) == 0; i++) u_timing.run_slot(0, 1500);
+  u_lanes.answer_carrier(1, 1'b1, 3'd1, sent);
+  u_lanes.auto_results = 1'b1;
+  u_lanes.indication_percent = 30;
+  u_lanes.found_percent = 60;
+  u_timing.run_slots(24, 1200, 1'b1);
+endtask
+
+// feedback_rules
+
+task automatic answer_now(input int unsigned cell_index, input bit found, input bit [2:0] indication);
+  bit sent;
+  u_lanes.answer_carrier(cell_index, found, indication, sent);
+  check(sent, $sformatf("a job of cell %0d to answer", cell_index));
+endtask
+
+task automatic test_feedback_rules();
+  cell_cfg_t cfg;
+  bit sent;
+  bit [31:0] state;
+  longint unsigned count_before;
+
+  cfg = empty_cell(1);
+  cfg.sets[0] = every_slot_set(0, 0, 1'b1, 0, 8'd40, 8'd0, levels(0, 0, 2, 1, 0));
+  cfg.sets[1] = every_slot_set(1, 0, 1'b0, 0, 8'd40, 8'd0, levels(2, 2, 0, 0, 0));
+  cfg.sets[1].group_mask = 2'b01;
+  cfg.sets[2] = every_slot_set(2, 0, 1'b0, 1, 8'd52, 8'd0, levels(2, 1, 1, 0, 0));
+  cfg.sets[2].group_mask = 2'b10;
+  cfg.sets[3] = every_slot_set(1, 4, 1'b0, 2, 8'd40, 8'd0, levels(1, 1, 1, 1, 0));
+  cfg.sets[3].periodicity = 12'd10;
+  cfg.sets[3].offset = 12'd3;
+  cfg.switch_delay = 4'd2;
+  cfg.skip_delay = 4'd1;
+  cfg.fallback_delay = 4'd0;
+  cfg.fallback_timer = 16'd2;
+  cfg.skip_duration[0] = 8'd2;
+  cfg.skip_duration[1] = 8'd3;
+  cfg.skip_duration[2] = 8'd5;
+  fw_cfg[0] = cfg;
+  bring_up(8'h01, 1);
+  traffic_clean();
+  u_lanes.auto_results = 1'b0;
+  u_timing.run_slots(2, 1500);
+
+  // Switch to group 1 with delay 2. The found result also restarts the fallback timer at 2, but
+  // the timer only runs in group 1.
+  answer_now(0, 1'b1, 3'd2);
+  u_timing.run_slots(3, 1500);
+  wait_outputs_quiet(24);
+  rd_expect(counter_reg(0, OffCellState), 32'h1, 32'h1, "group 1 three ticks after the switch");
+
+  // The next found switch restarts the timer, which runs out two ticks later, so the fallback
+  // and the switch fall due at the same tick. The switch wins, and a fallback follows later.
+  answer_now(0, 1'b1, 3'd2);
+  u_timing.run_slots(3, 1500);
+  wait_outputs_quiet(24);
+  rd_expect(counter_reg(0, OffSwitches), 32'd2, '1, "second switch taken");
+  rd_expect(counter_reg(0, OffFallbacks), 32'd0, '1, "fallback lost to the switch");
+  u_timing.run_slots(2, 1500);
+  wait_outputs_quiet(24);
+  rd_expect(counter_reg(0, OffFallbacks), 32'd1, '1, "later fallback");
+  rd_expect(counter_reg(0, OffCellState), 32'h0, 32'h1, "group 0 after the fallback");
+
+  // Skip with index 1 (three slots) after delay 1
+  answer_now(0, 1'b1, 3'd5);
+  u_timing.run_slots(2, 1500);
+  wait_outputs_quiet(24);
+  rd_expect(counter_reg(0, OffSkips), 32'd1, '1, "skip taken");
+  rd_expect(counter_reg(0, OffCellState), 32'h2, 32'h2, "skipping");
+  u_timing.run_slots(4, 1500);
+
+  // Found clear ignores the indication, values 3 and 7 mean none
+  u_lanes.answer_all_empty();
+  u_timing.run_slot(0, 1500);
+  answer_now(0, 1'b0, 3'd2);
+  answer_now(0, 1'b1, 3'd3);
+  answer_now(0, 1'b1, 3'd7);
+  u_timing.run_slots(4, 1500);
+
+  // Two switches of one kind due at one tick: the later one wins
+  answer_now(0, 1'b1, 3'd2);
+  answer_now(0, 1'b1, 3'd1);
+  u_timing.run_slots(4, 1500);
+
+  u_lanes.answer_all_empty();
+
+  // A result in the same cycle as a tick of its cell. Both are started on the same falling
+  // edge and both ports register what they are given, so they meet on the next cycle but one.
+  // A read of a feedback register runs alongside, because it keeps the feedback unit clocked,
+  // and a result can only be taken in a tick's cycle while that unit is awake.
+  for (int attempt = 0; attempt < 8; attempt++) begin
+    bit [31:0] irq_status;
+    count_before = same_cycle_tick_results;
+    if (u_lanes.pending_for(0) == 0) u_timing.run_slot(0, 1500);
+    @(negedge clk);
+    fork
+      rd(16'h0100, irq_status);
+      begin
+        repeat (2) @(negedge clk);
+        fork
+          answer_now(0, 1'b1, 3'd2);
+          u_timing.tick_cell_now(0);
+        join
+      end
+    join
+    repeat (1500) @(posedge clk);
+    if (same_cycle_tick_results != count_before) break;
+  end
+  check(same_cycle_tick_results != 0, "a result landed in the cycle of a tick");
+
+  // Set 3 every 10 slots, with decode latency past the next tick
+  u_lanes.auto_results = 1'b1;
+  u_lanes.found_percent = 50;
+  u_lanes.indication_percent = 60;
+  u_lanes.min_latency = 1700;
+  u_lanes.max_latency = 2600;
+  u_timing.run_slots(40, 1500);
+endtask
+
+// drx_gap
+
+task automatic test_drx_gap();
+  int unsigned numerology = 3;
+  int unsigned start;
+  for (int c = 0; c < Cells; c++) begin
+    fw_cfg[c] = busy_cell(numerology, LimitAny);
+    for (int k = 0; k < NumSets; k++) fw_cfg[c].sets[k].common = 1'b0;
+  end
+  fw_start(1);
+  for (int c = 0; c < Cells; c++) u_timing.set_cell(c, numerology, 100 + c, 0);
+  fw_configure_cells(all_cells());
+  fw_set_active(all_cells());
+  traffic_defaults();
+  u_timing.run_slots(2, 1200);
+
+  // Inactive for 70 slots, then the first active slot late in the frame
+  fw_set_active(8'h00);
+  u_timing.run_slots(70, 60);
+  fw_set_active(all_cells());
+  u_timing.run_slots(3, 1500);
+
+  // No ticks at all for 45 slots
+  for (int c = 0; c < Cells; c++) u_timing.advance(c, 45);
+  u_timing.run_slots(3, 1500);
+
+  // Inactive across a frame boundary
+  fw_set_active(8'h00);
+  u_timing.run_slots(100, 60);
+  fw_set_active(all_cells());
+  u_timing.run_slots(3, 1500);
+
+  // A first occasion 300 slots after the last one
+  for (int c = 0; c < Cells; c++) begin
+    start = u_timing.frame[c] * slots_per_frame(numerology) + u_timing.slot[c];
+    for (int k = 0; k < NumSets; k++) begin
+      if (!fw_cfg[c].sets[k].enable) continue;
+      fw_cfg[c].sets[k].periodicity = 12'd2560;
+      fw_cfg[c].sets[k].offset = 12'((start + 300 + k) % 2560);
+      fw_cfg[c].sets[k].duration = 12'd1;
+    end
+  end
+  fw_configure_cells(all_cells());
+  u_timing.run_slots(310, 80);
+  u_timing.run_slots(4, 1500);
+endtask
+
+// bad_results
+
+task automatic test_bad_results();
+  bit [63:0] word;
+  bit [15:0] id;
+  bit sent;
+  int unsigned stale = 0;
+  int unsigned bad = 0;
+  bit [7:0] mask = (Cells == 1) ? 8'h01 : 8'h03;
+
+  for (int c = 0; c < Cells; c++) fw_cfg[c] = busy_cell(1, LimitLoose);
+  bring_up(mask, 2);
+  traffic_defaults();
+  u_timing.run_slots(4, 1500);
+  wait_drained(32);
+
+  // Stale epochs and ids never issued, at a quiet moment
+  for (int i = 0; i < 4; i++) begin
+    u_lanes.send_word(u_lanes.stale_result());
+    stale++;
+    u_lanes.send_word(u_lanes.bogus_result(), 1'b1);
+    bad++;
+  end
+
+  // The same id twice: the second is not outstanding
+  u_lanes.auto_results = 1'b0;
+  u_timing.run_slot(0, 1500);
+  wait_outputs_quiet(16);
+  if (u_lanes.pending.size() > 0) begin
+    id = u_lanes.pending[0].id;
+    word = u_lanes.result_word(id, u_lanes.pending[0].carrier, 1'b0, 3'd0);
+    u_lanes.answer_carrier(u_lanes.pending[0].carrier, 1'b0, 3'd0, sent);
+    u_lanes.send_word(u_lanes.result_word(id, 0, 1'b0, 3'd0), 1'b1);
+    bad++;
+  end
+
+  // An index above the lane's id range that aliases an outstanding id in its low bits is not
+  // outstanding
+  if (IdsPerLane < 8192 && u_lanes.pending.size() > 0) begin
+    id = u_lanes.pending[0].id;
+    id[12:0] = id[12:0] | 13'(IdsPerLane);
+    u_lanes.send_word(u_lanes.result_word(id, 0, 1'b1, 3'd2), 1'b1);
+    bad++;
+  end
+
+  // A cell outside the build frees the id and counts as bad
+  if (Cells < 8 && u_lanes.pending.size() > 0) begin
+    u_lanes.bad_cell_percent = 100;
+    u_lanes.auto_results = 1'b1;
+    while (u_lanes.bad_cell_sent == 0) @(posedge clk);
+    u_lanes.bad_cell_percent = 0;
+  end
+  u_lanes.auto_results = 1'b1;
+  wait_drained(32);
+  rd_expect(RegStaleResults, stale, '1, "STALE_RESULTS after directed results");
+  rd_expect(RegBadResults, bad + u_lanes.bad_cell_sent, '1,
+            "BAD_RESULTS after directed results");
+  rd_expect(RegIrqStatus, 32'h10, 32'h10, "IRQ_STATUS.bad_result");
+
+  // The same mixed into traffic
+  u_lanes.stale_percent = 4;
+  u_lanes.bogus_percent = 3;
+  u_lanes.bad_cell_percent = (Cells < 8) ? 5 : 0;
+  u_timing.run_slots(20, 1500);
+  u_lanes.stale_percent = 0;
+  u_lanes.bogus_percent = 0;
+  u_lanes.bad_cell_percent = 0;
+  wait_drained(32);
+  rd_expect(RegStaleResults, stale + u_lanes.stale_sent, '1, "STALE_RESULTS after traffic");
+  rd_expect(RegBadResults, bad + u_lanes.bogus_sent + u_lanes.bad_cell_sent, '1,
+            "BAD_RESULTS after traffic");
+endtask
+
+// target1
+
+function automatic void plan_timing_reset();
+  for (int c = 0; c < 8; c++)
+    for (int s = 0; s < 128; s++) plan_open[c][s] = 1'b0;
+endfunction
+
+// Worst tick-to-completion over the open plans. A plan with no output counts as not done.
+function automatic longint unsigned plan_timing_worst(output int unsigned unfinished);
+  longint unsigned worst = 0;
+  unfinished = 0;
+  for (int c = 0; c < 8; c++) begin
+    for (int s = 0; s < 128; s++) begin
+      if (!plan_open[c][s]) continue;
+      if (plan_done_cycle[c][s] == plan_tick_cycle[c][s]) unfinished++;
+      else if (plan_done_cycle[c][s] - plan_tick_cycle[c][s] > worst)
+        worst = plan_done_cycle[c][s] - plan_tick_cycle[c][s];
+    end
+  end
+  return worst;
+endfunction
+
+task automatic target1_variant(input string variant, input bit all_256, input bit drx,
+                               inout longint unsigned overall);
+  longint unsigned worst;
+  int unsigned unfinished;
+  for (int c = 0; c < Cells; c++) fw_cfg[c] = worst_cell(3, all_256);
+  fw_configure_cells(all_cells());
+  wait_drained(32);
+  if (drx) begin
+    fw_set_active(8'h00);
+    u_timing.run_slots(70, 40);
+  end
+  fw_set_active(all_cells());
+  wait_drained(32);
+  plan_timing_reset();
+  plan_timing_on = 1'b1;
+  u_timing.throttle = 1'b0;
+  u_timing.run_slots(drx ? 1 : 3, 12000);
+  u_timing.throttle = 1'b1;
+  wait_drained(32);
+  plan_timing_on = 1'b0;
+  fw_set_active(8'h00);
+  worst = plan_timing_worst(unfinished);
+  check(unfinished == 0, $sformatf("target1 %s: %0d plans sent nothing", variant, unfinished));
+  $display("TARGET1 variant=%s worst_cycles=%0d limit=%0d %s", variant, worst, Target1Limit,
+           (worst <= Target1Limit && unfinished == 0) ? "PASS" : "FAIL");
+  check(worst <= Target1Limit, $sformatf("target1 %s: %0d cycles", variant, worst));
+  if (worst > overall) overall = worst;
+endtask
+
+task automatic test_target1();
+  longint unsigned overall = 0;
+  fw_start(0);
+  traffic_clean();
+  for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 3, 200, 0);
+  target1_variant("a", 1'b0, 1'b0, overall);
+  target1_variant("b", 1'b1, 1'b0, overall);
+  for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 3, 300, 0);
+  target1_variant("c", 1'b0, 1'b1, overall);
+  if (model.worst_plan_cycles > overall) overall = model.worst_plan_cycles;
+  $display("TARGET1 worst_cycles=%0d model_worst_cycles=%0d cell=%0d limit=%0d %s", overall,
+           model.worst_plan_cycles, model.worst_plan_cell, Target1Limit,
+           (overall <= Target1Limit && checks_failed == 0) ? "PASS" : "FAIL");
+  check(model.worst_plan_cycles <= Target1Limit, "model worst plan within the target");
+endtask
+
+// random_slots
+
+function automatic cell_cfg_t random_for_role(int unsigned cell_index);
+  cell_cfg_t cfg;
+  gen_knobs_t knobs = default_knobs(fw_cfg[cell_index].numerology);
+  knobs.dense_percent = urange(50, 95);
+  if (fw_cfg[cell_index].scheduled) begin
+    cfg = scheduled_member(fw_cfg[fw_cfg[cell_index].sched_cell], fw_cfg[cell_index].sched_cell,
+                           $urandom % 8, 8);
+    cfg.numerology = fw_cfg[cell_index].numerology;
+  end else begin
+    cfg = random_cell(knobs);
+  end
+  return cfg;
+endfunction
+
+// Firmware activity during random traffic
+bit random_stop;
+bit random_firmware_done;
+
+// Keeps every cell from ticking while a write that a tick samples (CELL_ACTIVE, COMMIT) is in
+// flight. A write completing in the cycle of a tick is an open point of the specification, and
+// the random run is not the place to decide it.
+task automatic hold_ticks(input bit on);
+  for (int c = 0; c < 8; c++) u_timing.held[c] = on;
+  if (on) begin
+    while (u_timing.queued.size() != 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+  end
+endtask
+
+// The cell's tick after the one that carries a commit waits for the swap, as it does in real
+// operation, where a plan ends long before the next slot's tick. Feedback settings reach the
+// delay lines at the first tick after the swap, so this keeps that tick well defined.
+task automatic settle_commit(input int unsigned cell_index);
+  bit [31:0] status;
+  int unsigned sent_before = u_timing.sent[cell_index];
+  wait (u_timing.sent[cell_index] != sent_before);
+  u_timing.held[cell_index] = 1'b1;
+  for (int i = 0; i < 400; i++) begin
+    fw_cell_status(cell_index, status);
+    if (!status[0]) break;
+    repeat (20) @(posedge clk);
+  end
+  u_timing.held[cell_index] = 1'b0;
+endtask
+
+task automatic random_firmware();
+  bit [31:0] status;
+  while (!random_stop) begin
+    int unsigned cell_index = $urandom % Cells;
+    int unsigned action = $urandom % 100;
+    repeat (urange(200, 4000)) @(posedge clk);
+    if (random_stop) break;
+    if (action < 40) begin
+      cell_cfg_t next = random_for_role(cell_index);
+      bit withdraw = chance(5);
+      fw_update_cell(cell_index, next);
+      fw_cfg[cell_index] = next;
+
+      // A withdrawal must also reach the block before the cell's next tick
+      hold_ticks(1'b1);
+      fw_request_commit(cell_index, status);
+      if (withdraw && status[0]) wr(cell_reg(cell_index, OffCommit), 32'd0);
+      hold_ticks(1'b0);
+      if (status[0]) settle_commit(cell_index);
+      fw_wait_commit(cell_index, 400, status);
+    end else if (action < 48) begin
+      cell_cfg_t bad = break_rule(fw_cfg[cell_index], urange(1, 15));
+      fw_update_cell(cell_index, bad);
+      hold_ticks(1'b1);
+      fw_request_commit(cell_index, status);
+      hold_ticks(1'b0);
+      if (status[0]) settle_commit(cell_index);
+      fw_wait_commit(cell_index, 400, status);
+      if (status[1] && !status[2]) fw_cfg[cell_index] = bad;
+      else fw_update_cell(cell_index, fw_cfg[cell_index]);
+    end else if (action < 52 && Cells > 1 && CrossCarrier) begin
+      // Role change, which the swap may refuse
+      cell_cfg_t next = fw_cfg[cell_index];
+      int unsigned scheduler = $urandom % Cells;
+      if (next.scheduled) next.scheduled = 1'b0;
+      else next = scheduled_member(fw_cfg[scheduler], scheduler, $urandom % 8, 8);
+      next.numerology = fw_cfg[cell_index].numerology;
+      fw_update_cell(cell_index, next);
+      hold_ticks(1'b1);
+      fw_request_commit(cell_index, status);
+      hold_ticks(1'b0);
+      if (status[0]) settle_commit(cell_index);
+      fw_wait_commit(cell_index, 400, status);
+      if (status[1] && !status[2]) fw_cfg[cell_index] = next;
+      else fw_update_cell(cell_index, fw_cfg[cell_index]);
+    end else if (action < 70) begin
+      hold_ticks(1'b1);
+      fw_set_active(chance(60) ? all_cells() : 8'($urandom) & all_cells());
+      hold_ticks(1'b0);
+    end else if (action < 78) begin
+      wr(RegIrqStatus, $urandom);
+    end else if (action < 82) begin
+      wr(counter_reg(cell_index, OffCellEvents), $urandom);
+    end else if (action < 86) begin
+      // Kept at or above the model's bound for plans that send nothing, whose completion the
+      // ports do not show
+      wr(RegDeadline, urange(4000, 8000));
+    end else if (action < 92) begin
+      u_lanes.set_busy(urange(0, 80));
+      u_estimator.busy_percent = urange(0, 70);
+      u_lanes.min_latency = urange(1, 50);
+      u_lanes.max_latency = u_lanes.min_latency + urange(0, 2000);
+    end else begin
+      wr(RegIrqEnable, $urandom);
+    end
+  end
+  random_firmware_done = 1'b1;
+endtask
+
+// Ticks that must be dropped: wrong numerology, slot past the frame or a cell outside the build
+task automatic bad_tick();
+  int unsigned cell_index = $urandom % Cells;
+  int unsigned numerology = fw_cfg[cell_index].numerology;
+  case ($urandom % 3)
+    0: u_timing.send(cell_index, $urandom % 1024, 0, (numerology + urange(1, 7)) % 8);
+    1: u_timing.send(cell_index, $urandom % 1024, slots_per_frame(numerology) + $urandom % 8,
+                     numerology);
+    default:
+    u_timing.send(Cells == 8 ? cell_index : urange(Cells, 7), 0, 0, Cells == 8 ? 5 : numerology);
+  endcase
+endtask
+
+task automatic test_random_slots();
+  int unsigned slots = plusarg_or("SLOTS", 20000);
+  longint unsigned ticked = 0;
+  bit [7:0] sched_mask = '0;
+
+  // Configurations, with up to two cross-carrier groups
+  for (int c = 0; c < Cells; c++) begin
+    gen_knobs_t knobs = default_knobs($urandom % 4);
+    knobs.dense_percent = urange(60, 95);
+    fw_cfg[c] = random_cell(knobs);
+  end
+  if (CrossCarrier) begin
+    for (int g = 0; g < 2; g++) begin
+      int unsigned scheduler = 2 * g;
+      int unsigned member = 4 + 2 * g + $urandom % 2;
+      if (chance(75)) begin
+        fw_cfg[member] = scheduled_member(fw_cfg[scheduler], scheduler, $urandom % 8, 8);
+        sched_mask[member] = 1'b1;
+      end
+    end
+  end
+  fw_start($urandom % 4, 32'd8000);
+  for (int c = 0; c < Cells; c++) fw_follow_cell(c, $urandom);
+  fw_configure_cells(all_cells() & ~sched_mask);
+  if (sched_mask != 0) fw_configure_cells(sched_mask);
+  fw_set_active(all_cells());
+  traffic_defaults();
+  u_lanes.stale_percent = 1;
+  u_lanes.bogus_percent = 1;
+  u_lanes.bad_cell_percent = (Cells < 8) ? 1 : 0;
+
+  // Ticks go on until firmware has finished its last action, which may wait for a commit
+  random_stop = 1'b0;
+  random_firmware_done = 1'b0;
+  fork
+    random_firmware();
+    begin
+      while (ticked < slots || !random_firmware_done) begin
+        if (chance(1)) bad_tick();
+        u_timing.run_fast_round(1'b1);
+        ticked += Cells;
+        if (ticked % 2000 < Cells) note($sformatf("%0d slots", ticked));
+        if (ticked >= slots) random_stop = 1'b1;
+      end
+    end
+  join
+  wait_drained(64);
+  $display("TARGET2 slots=%0d plans=%0d jobs=%0d ce=%0d errors=%0d %s", ticked,
+           model.plans_checked, model.jobs_checked, model.ce_checked, model.errors,
+           (ticked >= slots && model.errors == 0 && model.plans_checked > 0) ? "PASS" : "FAIL");
+  check(model.plans_checked > 0, "random_slots checked some plans");
+endtask
+
+// idle_slots
+
+task automatic test_idle_slots();
+  int unsigned slots = plusarg_or("SLOTS", 1000);
+  string names[7] = '{"store", "hash", "tracker", "budget", "emitter", "feedback", "any"};
+  longint unsigned worked;
+  bit failed = 1'b0;
+
+  check(slots < 2560, "idle window shorter than the longest periodicity");
+  fw_start(1);
+  for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 3, 300 + c, 5);
+
+  // One set per cell, due in the first slot after the window
+  for (int c = 0; c < Cells; c++) begin
+    int unsigned first = u_timing.frame[c] * 80 + u_timing.slot[c] + 1;
+    fw_cfg[c] = worst_cell(3, 1'b0);
+    for (int k = 0; k < NumSets; k++) begin
+      fw_cfg[c].sets[k].periodicity = 12'd2560;
+      fw_cfg[c].sets[k].offset = 12'((first + slots) % 2560);
+      fw_cfg[c].sets[k].duration = 12'd1;
+    end
+  end
+  fw_configure_cells(all_cells());
+  fw_set_active(all_cells());
+  traffic_clean();
+  wait_drained(64);
+
+  duty_cycles = 0;
+  for (int u = 0; u < 7; u++) duty_count[u] = 0;
+  duty_on = 1'b1;
+  u_timing.run_slots(slots, Target3SlotCycles);
+  duty_on = 1'b0;
+
+  for (int u = 0; u < 7; u++) begin
+    real duty = real'(duty_count[u]) / real'(duty_cycles);
+    $display("TARGET3 unit=%s duty=%0.5f cycles=%0d limit=0.01 %s", names[u], duty, duty_cycles,
+             (duty < 0.01) ? "PASS" : "FAIL");
+    check(duty < 0.01, $sformatf("target3 %s duty %0.5f", names[u], duty));
+  end
+  check(duty_cycles >= longint'(slots) * Target3SlotCycles, "target3 window length");
+
+  // The slot after the window has work, and some enable must rise for it
+  worked = 0;
+  fork
+    u_timing.run_slot(0, 3000);
+    repeat (3000) begin
+      @(posedge clk);
+      if (unit_clk_en != 0) worked++;
+    end
+  join
+  check(worked != 0, "clock enables rise in a slot with occasions");
+endtask
+
+// test_mode
+
+task automatic test_test_mode();
+  test_mode = 1'b1;
+  reset_dut(5);
+  for (int c = 0; c < Cells; c++) fw_cfg[c] = busy_cell(1, LimitAny);
+  bring_up(all_cells(), 1);
+  traffic_defaults();
+  u_timing.run_slots(8, 1500);
+  reset_dut(3);
+  first_cycle_after_reset(u_lanes.result_word(16'h0, 0, 1'b0, 3'd0));
+  fw_start(2);
+  fw_configure_cells(all_cells());
+  fw_set_active(all_cells());
+  u_timing.run_slots(6, 1500);
+  wait_drained(32);
+  check(test_mode_enable_errors == 0,
+        $sformatf("%0d cycles in test mode with a clock enable low", test_mode_enable_errors));
+endtask

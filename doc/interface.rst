@@ -304,8 +304,9 @@ record layouts follow, with bit 0 the least significant bit of ``job_tdata``.
    * - 63:54
      - reserved, 0
 
-A job id is never reused while it is outstanding on its lane. It stays outstanding from the job's
-handshake until a result with that id and the current epoch is accepted. Which free id a job gets is
+A job id is never reused while it is outstanding on its lane. It stays outstanding from the cycle after the
+job's handshake until a result with that id and the current epoch is accepted, so a result accepted
+in the same cycle as the handshake does not count for that job. Which free id a job gets is
 not specified. A lane that has no free id waits.
 
 Each job goes to the lane with fewer outstanding jobs among the lanes that can take it now, and a
@@ -377,8 +378,9 @@ Results and indications
      - reserved
      - Ignored
 
-``res_tready`` is high whenever the block is out of start-up and its result pipeline has room, and
-never waits on the job streams. An accepted result is handled as follows.
+``res_tready`` is high whenever the block is out of start-up and the feedback unit is clocked, and it
+never waits on the job streams. While the feedback unit's clock is stopped, a result that arrives
+wakes it and is accepted in the next cycle. An accepted result is handled as follows.
 
 * If its epoch differs from ``EPOCH`` it is discarded and counted in ``STALE_RESULTS``. Nothing else
   happens.
@@ -418,8 +420,12 @@ slots *n*, *n* + 1 and *n* + 2. The state survives commits and is cleared only b
 A few consequences of these rules are worth spelling out. Delay lines count accepted ticks of the
 cell, not slot numbers. A switch to the group the cell is already in still counts in ``SWITCHES``,
 and a switch to group 1 always restarts the timer. A found result restarts the timer in group 0 as
-well, where it does not count. A restart does not cancel a fallback that is already scheduled. A
-tick's own step uses the settings active before the swap that the tick may carry. Results of an
+well, where it does not count. A restart does not cancel a fallback that is already scheduled. The
+feedback rules use the delays, skip durations and fallback timer taken at each tick of the cell. A
+tick's own step, and every result accepted after it up to the cell's next tick, use the settings
+active when that tick was accepted, so a new bank reaches them at the first tick after the one that
+carries its commit. This holds when the carrying tick is planned before the cell's next tick, as it
+is in normal operation. If the tick queue holds it longer, the new settings arrive a tick later. Results of an
 unconfigured cell are handled like any other cell's.
 
 Registers

@@ -50,8 +50,9 @@ A slot, step by step
 2. At the pop, a tick that carries a still-pending commit waits for ``planning_idle`` and
    ``y_idle`` and then asks the store for the swap. A successful swap clears the cell's three Y
    valid flags.
-3. The calendar reads the cell's ten set rows and evaluates each set with a serial modulo (one
-   compare-subtract a cycle). It builds the per-carrier masks of the plan request from the snapshot
+3. The calendar reads the rows of the sets that could join the plan (enabled, in the group of a
+   carrier, not muted by a skip) and evaluates each with a serial modulo (one compare-subtract a
+   cycle). It builds the per-carrier masks of the plan request from the snapshot
    and the set summaries. If no set is in the plan, the tick ends here.
 4. The calendar takes a free plan tag (four plan contexts), sends one Y request for each CORESET used
    by a user-specific set of the plan, and then the plan request. Every Y request of a plan completes

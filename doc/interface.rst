@@ -435,7 +435,8 @@ All registers are 32 bits wide at word addresses. Reads of reserved bits return 
 are ignored. ``pstrb`` selects the bytes written. An access gets ``pslverr`` and has no effect when it
 is to an unmapped address, writes a read-only register, addresses a cell outside the build, writes a
 cell's shadow while the cell has a pending commit, or writes ``EPOCH`` after the first commit request
-since reset. An access whose address is not a multiple of 4 also gets ``pslverr``. Accesses may be
+since reset. An access whose address is not a multiple of 4 also gets ``pslverr``. ``prdata`` is
+0 when a write completes and when a read gets ``pslverr``. Accesses may be
 held with ``pready`` low for a number of cycles, for example while planning reads the table memory,
 while a commit is validated or while a swap and its copy run.
 

@@ -544,6 +544,9 @@ task automatic test_commit_refusals();
   fw_configure(3, base, accepted);
   cfg = scheduled_member(base, 3, 1, 4);
   refuse_at_swap(0, cfg, ReasonScheduling, "cell 0 schedules cell 1");
+  // Scheduled by itself while configured and self-scheduled, so no other rule refuses it
+  cfg = scheduled_member(base, 3, 1, 4);
+  refuse_at_swap(3, cfg, ReasonScheduling, "configured cell scheduled by itself");
   fw_set_active(8'h0B);
   u_timing.run_slots(4, 2000);
 
@@ -883,6 +886,7 @@ task automatic test_feedback_rules();
   bit sent;
   bit [31:0] state;
   longint unsigned count_before;
+  bit [31:0] unmapped;
 
   cfg = empty_cell(1);
   cfg.sets[0] = every_slot_set(0, 0, 1'b1, 0, 8'd40, 8'd0, levels(0, 0, 2, 1, 0));
@@ -902,6 +906,11 @@ task automatic test_feedback_rules();
   cfg.skip_duration[2] = 8'd5;
   fw_cfg[0] = cfg;
   bring_up(8'h01, 1);
+  // Unmapped addresses of the feedback unit's ranges answer with an error and no data
+  rd(16'h010C, unmapped);
+  rd(16'h8050, unmapped);
+  rd(16'h8002, unmapped);
+  rd(16'h8006, unmapped);
   traffic_clean();
   u_lanes.auto_results = 1'b0;
   u_timing.run_slots(2, 1500);
@@ -991,6 +1000,7 @@ task automatic test_drx_gap();
     for (int k = 0; k < NumSets; k++) fw_cfg[c].sets[k].common = 1'b0;
   end
   fw_start(1);
+
   for (int c = 0; c < Cells; c++) u_timing.set_cell(c, numerology, 100 + c, 0);
   fw_configure_cells(all_cells());
   fw_set_active(all_cells());

@@ -324,6 +324,10 @@ module tb_top;
         check(pslverr == exp_error, $sformatf("%s 0x%04h: pslverr %0d, expected %0d",
                                               pwrite ? "write" : "read", paddr, pslverr,
                                               exp_error));
+        if (pwrite || pslverr)
+          check(prdata == '0, $sformatf("%s 0x%04h%s: prdata 0x%08h, expected 0",
+                                        pwrite ? "write" : "read", paddr,
+                                        pslverr ? " with pslverr" : "", prdata));
         if (!pwrite && !exp_error)
           check((prdata & cmp_mask) == (exp_rdata & cmp_mask),
                 $sformatf("read 0x%04h: 0x%08h, expected 0x%08h under mask 0x%08h", paddr,

@@ -15,11 +15,17 @@ run_mutant() {
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv tools syn Makefile "$copy"/
-  local current
+  local current matches
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^ *//')
   if [ "$current" != "$old" ]; then
-    echo "GONE $id $unit $file:$line"
-    return
+    # Edits above the line move it; the line is the same while its text is found exactly once
+    matches=$(OLD="$old" awk '{ text = $0; sub(/^ */, "", text) } text == ENVIRON["OLD"] { print FNR }' \
+      "$copy/$file")
+    if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
+      echo "GONE $id $unit $file:$line"
+      return
+    fi
+    line=$matches
   fi
   local indent
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^ ].*//')

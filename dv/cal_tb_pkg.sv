@@ -162,9 +162,9 @@ package cal_tb_pkg;
     return ($urandom % 100) < percent;
   endfunction
 
-  // Row and setting encoding. The larger functions here carry a metacomment that keeps
-  // Verilator from inlining them at every call site, which made the testbench's C++ too large
-  // to compile in reasonable time.
+  // Row and setting encoding. The larger functions here carry a metacomment that stops them
+  // being inlined at every call site, which made the testbench's C++ too large to compile in
+  // reasonable time.
 
   function automatic bit [31:0] coreset_word(coreset_t row, int unsigned word);
     /* verilator no_inline_task */

@@ -757,8 +757,11 @@ module tb_hash;
     bit [SlotW-1:0] slots[$] = '{7'd0, 7'd1, 7'd2, 7'd5, 7'd79, 7'd79, 7'd3, 7'd4, 7'd40, 7'd1};
     for (int unsigned c = 0; c < Cells; c++) random_cell(c);
     cell_cfg[0].numerology = 2'd3;
+    // Every multiplier must stay below the new modulus, as validation would require
     cell_cfg[0].hash_d = HashW'(65537);
+    cell_cfg[0].hash_a[0] = HashW'(39827);
     cell_cfg[0].hash_a[1] = HashW'(39829);
+    cell_cfg[0].hash_a[2] = HashW'(39839);
     cell_cfg[0].c_rnti = 16'h3A5C;
 
     // One CORESET of one cell through a slot sequence, frames 5 and 6 and a wrap to 0

@@ -12,7 +12,7 @@ export SIM_RUN SIM_DEFINE SIM_RANDOM_START SIM_SEED JOBS
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test mutants coverage
 
 # A missing tool fails the run instead of skipping a check
 check-tools:
@@ -40,6 +40,11 @@ test-unit:
 
 test-top:
 	OUT=$(BUILD_DIR)/test dv/run_tests.sh dv/tests.list dv/known_failures.list
+
+# RTL line and branch coverage and the test plan's cover points, measured under Verilator because
+# the simulator counts no coverage. The long tests run shortened, see dv/coverage/plusargs.list.
+coverage:
+	OUT=$(BUILD_DIR)/coverage dv/coverage/run.sh
 
 # Synthesis of every build at the slow corner. A build fails on a tool error, on a log message of
 # SYNTH_LOG_STOP or on negative setup slack, and the other builds still run.
@@ -73,10 +78,15 @@ synth:
 
 # One-line RTL faults of dv/mutants/mutants.tsv, each run against its test on a copy of the tree.
 # A unit's rows run here once that unit's own tests pass.
-MUTANT_UNITS ?= store calendar hash tracker budget emitter
+MUTANT_UNITS ?= store calendar hash tracker budget emitter feedback
 
 mutants:
 	OUT=$(BUILD_DIR)/mutants dv/mutants/run.sh $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Bounded proofs of admission and rollback, and the same properties in simulation with random
+# stimulus. Depths and sizes are in dv/formal/README.rst.
+formal:
+	OUT=$(BUILD_DIR)/formal dv/formal/run_formal.sh

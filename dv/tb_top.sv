@@ -452,4 +452,24 @@ module tb_top;
     end_test();
   end
 
+  // Cover points of the test plan, seen at the ports
+  localparam int LevelTop = (JobWidth == 128) ? 35 : 29;
+  logic [JobWidth-1:0] lane0_job;
+  assign lane0_job = job_tdata[0];
+
+  cover property (@(posedge clk) disable iff (!rst_n) tick_valid && res_tvalid && res_tready);
+  cover property (@(posedge clk) disable iff (!rst_n) res_tvalid && !res_tready);
+  cover property (@(posedge clk) disable iff (!rst_n) ce_tvalid && ce_tready && ce_tlast);
+  cover property (@(posedge clk) disable iff (!rst_n) ce_tvalid && ce_tready && ce_tkeep == 4'hF);
+  cover property (@(posedge clk) disable iff (!rst_n) ce_tvalid && !ce_tready);
+  cover property (@(posedge clk) disable iff (!rst_n) job_tvalid[0] && !job_tready[0]);
+  cover property (@(posedge clk) disable iff (!rst_n) job_tvalid[0] && job_tready[0] && job_tlast[0]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  job_tvalid[0] && job_tready[0] && lane0_job[LevelTop-:3] == 3'd4);
+  cover property (@(posedge clk) disable iff (!rst_n) &(job_tvalid & job_tready));
+  cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pready && pslverr);
+  cover property (@(posedge clk) disable iff (!rst_n) tick_valid && !dut_up);
+  cover property (@(posedge clk) disable iff (!rst_n) irq);
+  cover property (@(posedge clk) disable iff (!rst_n) test_mode && tick_valid);
+
 endmodule

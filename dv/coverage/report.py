@@ -1,0 +1,269 @@
+#!/usr/bin/env python3
+"""RTL line and branch coverage and cover points from merged Verilator coverage data."""
+import argparse
+import collections
+import os
+import re
+import sys
+
+TARGET_PERCENT = 90.0
+CODE_TYPES = ("line", "branch")
+# Verilator files some arms as line points named after the arm, not as branch points: every case
+# item, the first arm of an if/else-if chain and some if/else pairs. Every arm counts as a branch.
+ARM_NAMES = ("if", "else", "elsif", "cond_then", "cond_else", "case")
+COVER_TYPES = ("user", "covergroup")
+
+
+def parse_lines(spec):
+    lines = set()
+    for part in spec.split(","):
+        if not part:
+            continue
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_points(path):
+    """Points keyed by source position, summed over instances and builds."""
+    points = {}
+    with open(path) as data:
+        for row in data:
+            if row.startswith("#") or not row.strip():
+                continue
+            if not row.startswith("C '"):
+                raise ValueError("unparsed coverage line: " + row[:80])
+            key, count = row[3:].rstrip("\n").rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01")[1:])
+            ident = (fields.get("f", ""), int(fields.get("l", 0)), int(fields.get("n", 0)),
+                     fields.get("t", ""), fields.get("o", ""), fields.get("bin", ""),
+                     fields.get("page", "").split("/")[0])
+            point = points.setdefault(ident, {"count": 0, "lines": set(), "name": ""})
+            point["count"] += int(count)
+            lines = parse_lines(fields.get("S", ""))
+            if not lines and ident[3] == "line":
+                lines = {ident[1]}
+            point["lines"] |= lines
+            point["name"] = fields.get("h", "")
+    return points
+
+
+def read_exclusions(path):
+    exclusions = []
+    with open(path) as listing:
+        for number, row in enumerate(listing, 1):
+            if not row.strip() or row.lstrip().startswith("#"):
+                continue
+            parts = [part.strip() for part in row.split("|")]
+            match = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?(?:\s+(\w+))?", parts[0])
+            entry = {"where": parts[0], "row": number, "problem": ""}
+            if len(parts) != 3 or not match or not parts[1] or not parts[2]:
+                entry["problem"] = "not of the form file:first[-last] [point] | text | reason"
+                exclusions.append(entry)
+                continue
+            entry.update(file=match.group(1), first=int(match.group(2)),
+                         last=int(match.group(3) or match.group(2)), point=match.group(4) or "",
+                         text=parts[1],
+                         reason=parts[2], used=0)
+            exclusions.append(entry)
+    return exclusions
+
+
+def check_exclusion_text(entry):
+    """The text must still sit on the first line, so a shifted exclusion cannot hide new code."""
+    if entry["problem"]:
+        return
+    if not os.path.isfile(entry["file"]):
+        entry["problem"] = "file not found"
+        return
+    with open(entry["file"]) as source:
+        text = source.read().split("\n")
+    if entry["first"] > len(text) or entry["last"] < entry["first"]:
+        entry["problem"] = "line range outside the file"
+    elif " ".join(entry["text"].split()) not in " ".join(text[entry["first"] - 1].split()):
+        entry["problem"] = "text not found on line %d" % entry["first"]
+
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "top"
+
+
+def ranges(numbers):
+    numbers = sorted(numbers)
+    spans = []
+    for number in numbers:
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ",".join(str(a) if a == b else "%d-%d" % (a, b) for a, b in spans)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--runs", required=True)
+    parser.add_argument("--builds", required=True)
+    parser.add_argument("--report", required=True)
+    args = parser.parse_args()
+
+    out = []
+
+    def say(text=""):
+        out.append(text)
+        print(text)
+
+    passed = 0
+    failed = 0
+
+    # Builds and runs
+    with open(args.builds) as builds:
+        for row in builds:
+            if row.startswith("BUILD-FAIL"):
+                failed += 1
+                say(row.rstrip())
+    verdicts = collections.Counter()
+    with open(args.runs) as runs:
+        for row in runs:
+            if row.strip():
+                verdicts[row.split()[0]] += 1
+    runs_failed = sum(verdicts.values()) - verdicts["PASS"] - verdicts["KNOWN"]
+    passed += verdicts["PASS"]
+    failed += runs_failed
+    say("runs: %d passed, %d failed, %d failing as listed known issues; only passing runs merged"
+        % (verdicts["PASS"], runs_failed, verdicts["KNOWN"]))
+
+    points = read_points(args.data)
+    exclusions = read_exclusions(args.exclusions)
+    for entry in exclusions:
+        check_exclusion_text(entry)
+
+    # RTL lines and branches, after exclusions. A range without a point name also removes its
+    # source lines.
+    excluded_lines = collections.defaultdict(set)
+    for entry in exclusions:
+        if not entry["problem"] and not entry["point"]:
+            excluded_lines[entry["file"]].update(range(entry["first"], entry["last"] + 1))
+
+    line_hits = {}
+    branches = {}
+    for ident, point in points.items():
+        path, line, _, kind, name = ident[:5]
+        if kind not in CODE_TYPES or not path.startswith("rtl/"):
+            continue
+        hit_exclusion = False
+        for entry in exclusions:
+            if not entry["problem"] and entry["file"] == path and \
+                    entry["first"] <= line <= entry["last"] and entry["point"] in ("", name):
+                entry["used"] += 1
+                hit_exclusion = True
+        if hit_exclusion:
+            continue
+        for source_line in point["lines"] - excluded_lines[path]:
+            key = (path, source_line)
+            line_hits[key] = line_hits.get(key, False) or point["count"] > 0
+        if kind == "branch" or name in ARM_NAMES:
+            branches[ident] = point["count"] > 0
+
+    for entry in exclusions:
+        if not entry["problem"] and entry["used"] == 0:
+            entry["problem"] = "matches no coverage point"
+
+    # Every unit of the shipped file lists must have been measured
+    listed_units = set()
+    for listing in ("rtl/flagship.f", "rtl/reduced.f"):
+        with open(listing) as names:
+            listed_units.update(unit_of(name.strip()) for name in names
+                                if name.strip().startswith("rtl/"))
+
+    units = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for (path, _), hit in line_hits.items():
+        units[unit_of(path)][0] += hit
+        units[unit_of(path)][1] += 1
+    for ident, hit in branches.items():
+        units[unit_of(ident[0])][2] += hit
+        units[unit_of(ident[0])][3] += 1
+
+    say()
+    say("%-10s %16s %16s" % ("unit", "lines", "branches"))
+    totals = [0, 0, 0, 0]
+    for unit in sorted(units):
+        figures = units[unit]
+        totals = [a + b for a, b in zip(totals, figures)]
+        say("%-10s %6d/%-5d %5.1f%% %6d/%-5d %5.1f%%"
+            % (unit, figures[0], figures[1], percent(figures[0], figures[1]),
+               figures[2], figures[3], percent(figures[2], figures[3])))
+    for unit in sorted(listed_units - set(units)):
+        failed += 1
+        say("FAIL %s not measured" % unit)
+    line_percent = percent(totals[0], totals[1])
+    branch_percent = percent(totals[2], totals[3])
+    say("%-10s %6d/%-5d %5.1f%% %6d/%-5d %5.1f%%"
+        % ("total", totals[0], totals[1], line_percent, totals[2], totals[3], branch_percent))
+
+    for what, value, total in (("line", line_percent, totals[1]),
+                               ("branch", branch_percent, totals[3])):
+        if total and value >= TARGET_PERCENT:
+            passed += 1
+        else:
+            failed += 1
+            say("FAIL %s coverage %.1f%% of %d, target %.0f%%"
+                % (what, value, total, TARGET_PERCENT))
+
+    # Exclusions
+    say()
+    good = [entry for entry in exclusions if not entry["problem"]]
+    say("exclusions: %d in use" % len(good))
+    for entry in exclusions:
+        if entry["problem"]:
+            failed += 1
+            say("FAIL exclusion %s (row %d): %s" % (entry["where"], entry["row"],
+                                                    entry["problem"]))
+        else:
+            passed += 1
+
+    # Gaps
+    say()
+    gaps = collections.defaultdict(set)
+    for (path, line), hit in line_hits.items():
+        if not hit:
+            gaps[path].add(line)
+    say("unreached RTL lines:")
+    for path in sorted(gaps):
+        say("  %s:%s" % (path, ranges(gaps[path])))
+    say("untaken RTL branches:")
+    for ident in sorted(branches):
+        if not branches[ident]:
+            say("  %s:%d %s" % (ident[0], ident[1], ident[4]))
+
+    # Cover points of the test plan
+    say()
+    covers = sorted((ident, point) for ident, point in points.items() if ident[3] in COVER_TYPES)
+    if not covers:
+        say("cover points: none declared")
+    else:
+        say("cover points:")
+    for ident, point in covers:
+        label = point["name"] or " ".join(filter(None, (ident[4], ident[5])))
+        if point["count"] > 0:
+            passed += 1
+            say("  %8d  %s (%s:%d)" % (point["count"], label, ident[0], ident[1]))
+        else:
+            failed += 1
+            say("  FAIL 0  %s (%s:%d)" % (label, ident[0], ident[1]))
+
+    say()
+    say("%d passed, %d failed" % (passed, failed))
+    with open(args.report, "w") as report:
+        report.write("\n".join(out) + "\n")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,92 @@
+# Callington-PDCCH
+
+Callington-PDCCH is a 5G NR PDCCH candidate planner for a smartphone modem. For up to eight serving
+cells it turns each slot's CORESETs and search-space sets into a deduplicated list of blind-decode
+jobs and channel-estimation requests, holds each cell to its firmware limits on monitored
+candidates and non-overlapped CCEs, drops user-specific sets in priority order, and keeps its units
+clocked only in slots that need them. It is written in SystemVerilog for one 425 MHz clock.
+
+```
+            APB4                          slot tick
+             |                                |
+   +---------v----------+          +----------v---------+   unit_clk_en
+   | configuration store|<-------->| occasion calendar  |-----------------> clock gates
+   | registers, tables, |  rows,   | tick queue, sets   |
+   | commit, validation |  swap    | on time, requests  |
+   +----+-----------+---+          +----+----------+----+
+        |           | rows      plan    |          | Y requests
+        |     +-----v--------------v----+    +-----v-----------+
+        |     | budget and drop engine  |--->| hash engine     |
+        |     | order, admit, rollback, |desc| Y jump, one     |
+        |     | pending list, contexts  |    | candidate/cycle |
+        |     +-----+-------------^-----+    +-----+-----------+
+        |           |  entries    | entries        | candidates
+        |           |             |          +-----v-----------+
+        |           |             +----------| occupancy       |
+        |           |               undo --->| tracker         |
+        |     +-----v-------------------+    +-----------------+
+        |     | job emitter             |---> decode jobs, one AXI4-Stream per lane
+        |     | lanes, ids, CE packing  |---> CE requests, AXI4-Stream
+        |     +-----^-------------------+
+        |           | id checks
+        |     +-----+-------------------+
+        +---->| feedback unit           |<--- decode results, AXI4-Stream
+   registers  | groups, skips, fallback,|---> irq
+              | interrupt, counters     |
+              +-------------------------+
+```
+
+## Features
+
+- Two builds from one source: the flagship (`cal_flagship`, eight cells, cross-carrier scheduling,
+  two 128-bit decode lanes) and the reduced-capability build (`cal_reduced`, one cell, one 64-bit
+  lane).
+- APB4 configuration with double-buffered tables of three CORESETs and ten sets per cell, validated
+  at the commit request and swapped at the cell's next tick.
+- Occasion resolution across numerologies 0 to 3 with firmware periodicity, offset, duration and
+  first-symbol bitmap.
+- The NR search-space hash at one candidate per cycle, with the Y jump over skipped slots by
+  square-and-multiply on three datapaths.
+- Exact counting of candidates and non-overlapped CCEs per occasion, duplicates merged across
+  sets, DCI sizes and carriers, with set-by-set admission, rollback and suffix drops.
+- Decode jobs balanced over the lanes with 8,192 job ids per flagship lane, and CE requests packed
+  up to four per beat.
+- Search-space set group switching, PDCCH skipping and the group fallback timer, each after its
+  firmware delay, plus the interrupt and per-cell counters.
+- Six clock-gated units and a C register header (`include/cal_pdcch_regs.h`).
+
+The specification is `doc/interface.rst`. `doc/architecture.rst` explains the units,
+`doc/power.rst` the clock gating and arithmetic, `doc/design_review.rst` the review findings and
+`doc/known_issues.rst` what is still open.
+
+## Running the checks
+
+```
+make ci          # lint, elab, test and mutants, the CI set
+make test        # unit and top-level tests only
+make synth       # synthesis and timing of both builds at the slow corner
+make formal      # proof of admission and rollback in the budget engine
+make coverage    # line and branch coverage of the RTL
+```
+
+`.ci/run` runs `make ci`. The tools that each step uses, and their versions, are listed in
+`tools/README.rst`.
+
+## Measured results
+
+Each figure comes from the make target named beside it, on the RTL of this commit.
+
+| Result | Figure | Target | Measured by |
+|---|---|---|---|
+| Worst-case flagship plan, tick to last accepted beat: eight cells, ten sets, five levels of eight candidates, two DCI sizes, all kept | 4,602 cycles | 8,000 cycles | `make test` (`target1`, variant a) |
+| The same with every cell on 8 occasions of N = 256 | 4,760 cycles | 8,000 cycles | `make test` (`target1`, variant b) |
+| The same in the first slot after a long DRX gap | 4,682 cycles | 8,000 cycles | `make test` (`target1`, variant c) |
+| Random slots with every job and CE request matching the reference model, flagship | 20,016 slots, 203,085 jobs, 528,683 CE requests, 0 mismatches | 20,000 slots | `make test` (`random_slots`, seed 19) |
+| Random slots, reduced build | 20,026 slots, 85,856 jobs, 234,457 CE requests, 0 mismatches | 20,000 slots | `make test` (`random_slots`, seed 20) |
+| Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.215% for the union, 0.196% store, 0.215% emitter and feedback, 0 for the rest | under 1% | `make test` (`idle_slots`) |
+| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +34 ps and +48 ps | 0 or more | `make synth` |
+| Flagship size | 105,767 cells, 25,109 flops, 19 RAM macros, 16,454 um² of cells | | `make synth` |
+| Mutants | 28 of 30 killed, 2 waived as equivalent with a reason | at most 2 waived | `make mutants` |
+
+Place and route, routed-netlist equivalence and the gate-level test (`make pnr`) have not been
+built or run. The open points are listed in `doc/known_issues.rst`.

@@ -1166,6 +1166,11 @@ task automatic test_target1();
   longint unsigned overall = 0;
   fw_start(0);
   traffic_clean();
+  // No result comes back before the planned slot is on air, one slot after its tick, so every
+  // job of the plan holds its id while the plan runs
+  u_lanes.min_latency = 12000;
+  u_lanes.max_latency = 14000;
+  u_lanes.capacity = 8192;
   for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 3, 200, 0);
   target1_variant("a", 1'b0, 1'b0, overall);
   target1_variant("b", 1'b1, 1'b0, overall);

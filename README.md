@@ -78,9 +78,9 @@ Each figure comes from the make target named beside it, on the RTL of this commi
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Worst-case flagship plan, tick to last accepted beat: eight cells, ten sets, five levels of eight candidates, two DCI sizes, all kept | 4,602 cycles | 8,000 cycles | `make test` (`target1`, variant a) |
-| The same with every cell on 8 occasions of N = 256 | 4,760 cycles | 8,000 cycles | `make test` (`target1`, variant b) |
-| The same in the first slot after a long DRX gap | 4,682 cycles | 8,000 cycles | `make test` (`target1`, variant c) |
+| Worst-case flagship plan, tick to last accepted beat: eight cells, ten sets, five levels of eight candidates, two DCI sizes, all kept, no result returned before the slot is on air | 4,363 cycles | 8,000 cycles | `make test` (`target1`, variant a) |
+| The same with every cell on 8 occasions of N = 256 | 4,758 cycles | 8,000 cycles | `make test` (`target1`, variant b) |
+| The same in the first slot after a long DRX gap | 4,349 cycles | 8,000 cycles | `make test` (`target1`, variant c) |
 | Random slots with every job and CE request matching the reference model, flagship | 20,016 slots, 203,085 jobs, 528,683 CE requests, 0 mismatches | 20,000 slots | `make test` (`random_slots`, seed 19) |
 | Random slots, reduced build | 20,026 slots, 85,856 jobs, 234,457 CE requests, 0 mismatches | 20,000 slots | `make test` (`random_slots`, seed 20) |
 | Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.215% for the union, 0.196% store, 0.215% emitter and feedback, 0 for the rest | under 1% | `make test` (`idle_slots`) |

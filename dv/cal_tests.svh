@@ -130,8 +130,57 @@ task automatic run_test(input string name);
     "random_slots": test_random_slots();
     "idle_slots": test_idle_slots();
     "test_mode": test_test_mode();
+    "y_restart": test_y_restart();
     default: close_test({"no test named ", name});
   endcase
+endtask
+
+// y_restart
+
+// A commit that changes the C-RNTI must restart the Y of every CORESET, including one that is not
+// monitored at the tick that carries the commit, and including a carrying tick that plans nothing
+task automatic y_restart_commit(input bit [15:0] rnti, input int unsigned ticks_before);
+  bit [31:0] status;
+  for (int i = 0; i < ticks_before; i++) u_timing.tick_cell_now(0);
+  wait_drained(32);
+  fw_cfg[0].rnti = rnti;
+  fw_update_cell(0, fw_cfg[0]);
+  fw_request_commit(0, status);
+  check(status[0], "C-RNTI commit pending");
+  u_timing.tick_cell_now(0);
+  fw_wait_commit(0, 200, status);
+  check(!status[2], "C-RNTI commit taken");
+endtask
+
+task automatic test_y_restart();
+  cell_cfg_t cfg;
+  fw_start(1);
+  traffic_clean();
+  cfg = empty_cell(0);
+  // CORESET 0 in slots 2 and 12 of every 20, CORESET 1 in slots 1, 5, 9 and on
+  cfg.sets[0] = every_slot_set(0, 0, 1'b0, 0, 8'd40, 8'd0, levels(4, 2, 1, 0, 0));
+  cfg.sets[0].periodicity = 12'd10;
+  cfg.sets[0].offset = 12'd2;
+  cfg.sets[1] = every_slot_set(1, 0, 1'b0, 1, 8'd44, 8'd0, levels(4, 2, 1, 0, 0));
+  cfg.sets[1].periodicity = 12'd4;
+  cfg.sets[1].offset = 12'd1;
+  fw_cfg[0] = cfg;
+  u_timing.set_cell(0, 0, 100, 0);
+  fw_configure_cells(8'h01);
+  fw_set_active(8'h01);
+  u_timing.set_cell(0, 0, 101, 0);
+
+  // Slots 0 and 1, then the commit rides on slot 2, where only CORESET 0 monitors
+  y_restart_commit(16'h1234, 2);
+  // Slots 3 to 9 use CORESET 1 with the new C-RNTI
+  for (int i = 0; i < 7; i++) u_timing.tick_cell_now(0);
+  wait_drained(32);
+
+  // The next commit rides on slot 3, where nothing monitors
+  u_timing.set_cell(0, 0, 102, 0);
+  y_restart_commit(16'h5678, 3);
+  for (int i = 0; i < 16; i++) u_timing.tick_cell_now(0);
+  wait_drained(32);
 endtask
 
 // Configurations used by several tests

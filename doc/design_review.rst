@@ -90,7 +90,7 @@ First review
      - A commit that changes the C-RNTI lands at an idle tick and the stored Y is used again.
      - high
      - Y valid flags in the always-on calendar, cleared by a swap, make the next Y request restart.
-     - ``commit_during_planning``
+     - ``y_restart``
    * - R13
      - A scheduling group with nine variants overflowed eight variant ids although all totals were
        under the limits.
@@ -125,8 +125,8 @@ Second review
      - At 120 kHz no job is decoded before its slot is on air, so 512 ids per lane stop the worst
        plan after 1,024 jobs.
      - high
-     - 8,192 ids per flagship lane and 2,048 in the reduced build. The lane model can hold every
-       result until the job's slot starts.
+     - 8,192 ids per flagship lane and 2,048 in the reduced build. The lane model holds every
+       result until the planned slot is on air.
      - ``target1``
    * - S2
      - A delayed plan's later sets are hashed with the Y of the next slot, because the next slot's
@@ -144,7 +144,7 @@ Second review
        C-RNTI.
      - high
      - One valid flag per cell and CORESET.
-     - ``commit_during_planning``
+     - ``y_restart``
    * - S5
      - Changing the epoch in a live commit loses every outstanding id.
      - high

@@ -12,7 +12,7 @@ export SIM_RUN SIM_DEFINE SIM_RANDOM_START SIM_SEED JOBS
 
 all: ci
 
-ci: lint elab test mutants coverage
+ci: lint elab test mutants coverage formal
 
 # A missing tool fails the run instead of skipping a check
 check-tools:

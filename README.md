@@ -87,6 +87,8 @@ Each figure comes from the make target named beside it, on the RTL of this commi
 | Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +34 ps and +48 ps | 0 or more | `make synth` |
 | Flagship size | 105,767 cells, 25,109 flops, 19 RAM macros, 16,454 um² of cells | | `make synth` |
 | Mutants | 28 of 30 killed, 2 waived as equivalent with a reason | at most 2 waived | `make mutants` |
+| RTL line and branch coverage over the test lists, after listed exclusions | 99.9% of lines, 99.3% of branches | 90% | `make coverage` |
+| Admission and rollback in the budget engine with the tracker at 16 CCEs per occasion | every bounded proof passes (depths 32 to 40 from reset), and the same properties hold in random simulation | | `make formal` |
 
 Place and route, routed-netlist equivalence and the gate-level test (`make pnr`) have not been
 built or run. The open points are listed in `doc/known_issues.rst`.

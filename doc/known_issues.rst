@@ -55,6 +55,22 @@ Performance and implementation
      - Synthesis trades spare time for area. A register stage before the level set-up is the
        planned fix should layout show a miss.
 
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - The proof of admission and rollback is bounded.
+     - Each task checks 32 to 40 cycles from reset at small sizes (one cell, 16 CCEs per
+       occasion, a 16-entry pending list). The formal README gives the depths and what is left out.
+   * - The test plan's cover points are few and sit at the ports.
+     - The corner cases of the requirements are reached by directed tests, which the reference
+       model checks, rather than counted by cover points.
+
 Sign-off steps not run
 ----------------------
 

@@ -65,8 +65,11 @@ Verification
    * - Issue
      - Reason
    * - The proof of admission and rollback is bounded.
-     - Each task checks 32 to 40 cycles from reset at small sizes (one cell, 16 CCEs per
-       occasion, a 16-entry pending list). The formal README gives the depths and what is left out.
+     - Each task checks 30 to 40 cycles from reset at small sizes (one cell, 16 CCEs per
+       occasion, a 16-entry pending list, three of the ten sets, a candidate limit of at most 8).
+       Induction did not converge. The bitmap check at idle after a rollback is covered by the
+       simulation twin only, and the RTL's own assertions are not part of the proof. The formal
+       README gives the depths and the rest of what is left out.
    * - The test plan's cover points are few and sit at the ports.
      - The corner cases of the requirements are reached by directed tests, which the reference
        model checks, rather than counted by cover points.

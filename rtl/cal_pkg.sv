@@ -47,6 +47,7 @@ package cal_pkg;
   localparam int unsigned MaxDelay = 15;
   localparam int unsigned DefaultDeadline = 8000;
   localparam int unsigned IdCheckLatency = 2;
+  localparam int unsigned ResultCheckDelay = 2;
   localparam int unsigned RowReadLatency = 2;
 
   // Field widths

@@ -103,9 +103,10 @@ module cal_lane_out #(
   // Ids handed to the lane in the last cycles
   //
   // A result counts only for a job that the lane had before the result arrived. The id check
-  // runs three cycles after the result's port cycle, so ids handed over in those cycles are
-  // reported as taken, to avoid freeing a job that the result cannot belong to.
-  localparam int unsigned RecentDepth = 3;
+  // reads its word ResultCheckDelay cycles after the result's port cycle and answers a cycle
+  // later, so ids handed over in those cycles are reported as taken, to avoid freeing a job that
+  // the result cannot belong to.
+  localparam int unsigned RecentDepth = ResultCheckDelay + 1;
 
   logic [RecentDepth-1:0]               recent_valid;
   logic [RecentDepth-1:0][LaneIdxW-1:0] recent_index;

@@ -555,6 +555,10 @@ module cal_feedback #(
 
   // Id check answers exactly two cycles after the request
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> ##IdCheckLatency ret_rsp_valid);
+  // The emitter counts on this delay to leave out jobs handed to a lane after the result arrived
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> $past(
+      res_take, ResultCheckDelay
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) ret_rsp_valid |-> $past(
       ret_valid, IdCheckLatency
   ));

@@ -179,34 +179,51 @@ A level with floor(*N*/*L*) = 0 and M\ :sub:`L` > 0 generates nothing and sets t
 *s*). Its variants are the carrier's DCI sizes for the set (``dci_size0`` and, when not zero,
 ``dci_size1``), each paired with the scrambling class of the scheduling cell's set *k*.
 
-Generation order is: sets in plan order, then first symbols ascending, then carriers by ascending
-cell index, then *L* ascending, then *m* ascending. The plan order lists common sets by set index,
-then user-specific sets by ``prio``, 0 first.
+A set part is one set of the plan for one joined carrier. Generation order is carrier-major: first
+the parts of the scheduling cell's own carrier, then the parts of each scheduled carrier by ascending
+cell index. Within a carrier the parts follow the plan order, and within a part the candidates go by
+first symbol ascending, then *L* ascending, then *m* ascending. The plan order lists common sets by
+set index, then user-specific sets by ``prio``, 0 first. Only the scheduling cell's own carrier has
+common sets.
 
 Counting and admission
 ----------------------
 
-Counting is exact and per plan. An occasion is a CORESET at one first symbol, and a CCE is
-identified by (CORESET, first symbol, CCE index). A monitored candidate is identified by (occasion,
-*L*, start CCE, scrambling class, DCI size). A candidate with two DCI sizes counts as two monitored
-candidates, but its CCEs count once. Duplicates merge wherever they come from.
+Counting is exact. An occasion is a CORESET at one first symbol, and a CCE is identified by
+(CORESET, first symbol, CCE index). A monitored candidate is identified by (occasion, *L*, start CCE,
+scrambling class, DCI size). A candidate with two DCI sizes counts as two monitored candidates, but
+its CCEs count once. Duplicates merge wherever they come from.
 
-The limits are ``cand_limit`` and ``cce_limit`` of the plan's cell. Candidates that the cell
-monitors for the cells it schedules count against the scheduling cell's limits.
+Limits belong to the scheduled cell. Every carrier of a plan, the scheduling cell's own carrier and
+each scheduled carrier, has its own candidate total and CCE total, counted over the candidates
+monitored for that carrier only, and is held to ``cand_limit`` and ``cce_limit`` of its own cell. A
+candidate or CCE that two carriers both monitor counts once for each of them, but still gives one
+job and one CE request.
 
-Sets are taken in plan order. The totals after a set are the numbers of distinct monitored
-candidates and distinct CCEs in the sets kept so far together with this set.
+Parts are decided in generation order, one carrier after the other. The totals of a carrier after a
+part are the numbers of distinct monitored candidates and distinct CCEs of that carrier in its parts
+kept so far together with this part.
 
-* A common set is always kept.
-* If the totals after the last common set exceed either limit, the plan has a common overflow.
-  ``COMMON_OVERFLOWS`` counts it, ``IRQ_STATUS.common_overflow`` and the cell's
-  ``common_overflow`` event are set, and every user-specific set of the plan is dropped.
-* Otherwise a user-specific set is kept when both totals after it are within the limits. The first
-  one that is not is dropped together with every later user-specific set of the plan.
+* A common part is always kept.
+* If the own carrier's totals after its last common part exceed either of the scheduling cell's
+  limits, the plan has a common overflow. ``COMMON_OVERFLOWS`` of the scheduling cell counts it,
+  ``IRQ_STATUS.common_overflow`` and the scheduling cell's ``common_overflow`` event are set, and
+  every user-specific part of the own carrier is dropped. Scheduled carriers are still judged on
+  their own limits.
+* Otherwise a user-specific part is kept when both totals of its carrier after it are within that
+  carrier's limits. The first one that is not is dropped together with every later user-specific
+  part of the same carrier. Parts of other carriers are not affected.
 
-Dropped sets are counted in ``DROPPED_SETS`` and set the cell's ``set_dropped`` event. Kept totals
-never exceed the limits unless the common sets alone do, and drops always form a suffix of the
-user-specific priority order.
+A dropped part is counted in ``DROPPED_SETS`` of its carrier's cell and sets that cell's
+``set_dropped`` event. Kept totals of a carrier never exceed its limits unless the common parts
+alone do, and the drops of each carrier form a suffix of the scheduling cell's priority order.
+
+Note that a part whose candidates all duplicate those of another carrier gives the same jobs and CE
+requests whether it is kept or dropped. The outcome of every plan is therefore reported per carrier
+in ``LAST_PLAN`` and ``LAST_PLAN_SLOT`` of the carrier's cell. A carrier takes part in a plan when at
+least one of its parts is in the plan, and both registers of its cell are written once for each plan
+it takes part in, within 16 cycles of the decision of its last part. A cell that takes part in no
+plan keeps its registers.
 
 Decode jobs
 -----------
@@ -645,7 +662,7 @@ wraps, and is updated within 16 cycles of its event.
      - Plans of the cell, one per tick with at least one set in the plan
    * - 0x08
      - ``KEPT_CANDIDATES``
-     - Kept monitored candidates, summed over plans
+     - Kept monitored candidates of the cell's carrier, summed over plans
    * - 0x0C
      - ``JOBS``
      - Jobs accepted by the lanes, counted for the cell of the plan
@@ -654,7 +671,7 @@ wraps, and is updated within 16 cycles of its event.
      - CE requests accepted
    * - 0x14
      - ``DROPPED_SETS``
-     - Dropped user-specific sets
+     - Dropped user-specific parts of the cell's carrier
    * - 0x18
      - ``COMMON_OVERFLOWS``
      - Plans with a common overflow
@@ -681,7 +698,12 @@ wraps, and is updated within 16 cycles of its event.
      - W1C. [0] common_overflow, [1] set_dropped, [2] level_empty, [3] late_plan
    * - 0x48
      - ``LAST_PLAN``
-     - RO. [15:0] kept candidates, [27:16] kept CCEs, [31:28] dropped sets of the cell's last plan
+     - RO. [15:0] kept candidates, [27:16] kept CCEs, [31:28] dropped parts of the cell's carrier
+       in the latest plan it took part in
+   * - 0x4C
+     - ``LAST_PLAN_SLOT``
+     - RO. [6:0] slot, [25:16] frame, [30:28] scheduling cell of that plan, [31] set once
+       ``LAST_PLAN`` has been written since reset
 
 Commits
 -------

@@ -344,9 +344,12 @@ package cal_pkg;
     logic [MaxVariants-1:0][DciW-1:0]       vid_size;
   } ctx_t;
 
-  // Plan summary from the budget engine
+  // Outcome of one carrier of a plan, sent once per carrier with parts in the plan
   typedef struct packed {
     logic [CellW-1:0]    cell_index;
+    logic [CellW-1:0]    carrier;
+    logic [FrameW-1:0]   frame;
+    logic [SlotW-1:0]    slot;
     logic [CandCntW-1:0] kept_cands;
     logic [CceCntW-1:0]  kept_cces;
     logic [SetW-1:0]     dropped_sets;

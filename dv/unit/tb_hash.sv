@@ -158,6 +158,18 @@ module tb_hash;
   longint unsigned desc_changes;
   longint unsigned desc_change_gaps;
 
+  // Output items of each descriptor, for the set-up bound
+  int unsigned     item_count[int unsigned];
+  int unsigned     item_cands[int unsigned];
+  longint unsigned item_first[int unsigned];
+  longint unsigned item_last[int unsigned];
+  bit              desc_common[int unsigned];
+
+  // Cycles from the stream's take of one descriptor to the set-up result of the next, when no
+  // division can be skipped
+  localparam int unsigned SetupUser = 11;
+  localparam int unsigned SetupCommon = 7;
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       checks_passed++;
@@ -327,6 +339,7 @@ module tb_hash;
         rec.desc = desc;
         rec.plan = desc_plan;
         rec.serial = desc_serial++;
+        desc_common[rec.serial] = desc.common;
         desc_queue.push_back(rec);
         for (int unsigned level = 0; level < NumLevels; level++)
           if (desc.m[level] != 0 && desc.n_cce < (1 << level))
@@ -351,6 +364,14 @@ module tb_hash;
                           cand_text(cand), cand_text(want.cand)));
           plans[want.plan].items_left--;
           update_done(want.plan);
+          if (!item_count.exists(want.serial)) begin
+            item_count[want.serial] = 0;
+            item_cands[want.serial] = 0;
+            item_first[want.serial] = cycle;
+          end
+          item_count[want.serial]++;
+          if (!want.cand.set_end) item_cands[want.serial]++;
+          item_last[want.serial] = cycle;
           if (!want.cand.set_end) begin
             if (last_cand_valid && ready_percent >= 100) begin
               if (last_cand_serial != want.serial) begin
@@ -754,6 +775,9 @@ module tb_hash;
     hash_plan plan;
     desc_t one[$];
     int unsigned first;
+    y_req_t request;
+    int unsigned slot;
+    longint unsigned sent;
     bit [SlotW-1:0] slots[$] = '{7'd0, 7'd1, 7'd2, 7'd5, 7'd79, 7'd79, 7'd3, 7'd4, 7'd40, 7'd1};
     for (int unsigned c = 0; c < Cells; c++) random_cell(c);
     cell_cfg[0].numerology = 2'd3;
@@ -820,6 +844,32 @@ module tb_hash;
     desc_gap_percent = 80;
     run_plans(first);
     settle();
+
+    // A jump by zero or one slot from the stored Y takes at most one multiply, where a restart
+    // from the C-RNTI at slot 40 or later would take six or more
+    for (int unsigned round = 0; round < 6; round++) begin
+      cell_index = round % 3;
+      cell_cfg[cell_index].numerology = 2'd3;
+      request = '0;
+      request.tag = TagW'(round % NumContexts);
+      request.cell_index = CellW'(cell_index);
+      request.coreset = CoresetW'(round % NumCoresets);
+      request.frame = FrameW'($urandom);
+      slot = 40 + $urandom % 39;
+      request.slot = SlotW'(slot);
+      request.restart = 1'b1;
+      y_gap_percent = 0;
+      send_y(request, reset_count);
+      while (!y_idle) @(negedge clk);
+      request.slot = request.slot + SlotW'(round % 2);
+      request.restart = 1'b0;
+      sent = cycle;
+      send_y(request, reset_count);
+      while (!y_idle) @(negedge clk);
+      check(cycle - sent <= 50, $sformatf("Y jump by %0d slot took %0d cycles", round % 2,
+                                          cycle - sent));
+      y_flag[cell_index][round % NumCoresets] = 1'b1;
+    end
   endtask
 
   // A user-specific descriptor waits for its Y, and Y requests pass while it waits
@@ -929,6 +979,161 @@ module tb_hash;
     settle();
   endtask
 
+  // Candidates per cycle with the Y values of a batch of four plans ready before their
+  // descriptors, measured against the set-up bound. The stream takes descriptor i at the latest
+  // max(items of i-1, set-up of i) cycles after descriptor i-1, where a descriptor without items
+  // counts 0, so the idle cycles between two descriptors with items are bounded by the sum of
+  // those steps less the items of the first.
+  longint unsigned rate_cands;
+  longint unsigned rate_cycles;
+  longint unsigned rate_bound_cycles;
+  int unsigned     rate_descs;
+  int unsigned     rate_stalled;
+
+  task automatic run_batch(input int unsigned first);
+    int unsigned first_serial = desc_serial;
+    bit have_previous = 1'b0;
+    int unsigned previous = 0;
+    int unsigned previous_items = 0;
+    longint unsigned steps = 0;
+    longint unsigned batch_first = 0;
+    longint unsigned batch_last = 0;
+    int unsigned setup;
+    int unsigned items;
+    longint unsigned gap;
+    longint unsigned allowed;
+    y_thread(first, reset_count);
+    while (!y_idle) @(negedge clk);
+    desc_thread(first, reset_count);
+    for (int unsigned k = first; k < plans.size(); k++)
+      while (!plans[k].done && !finished) @(negedge clk);
+
+    for (int unsigned serial = first_serial; serial < desc_serial; serial++) begin
+      setup = desc_common[serial] ? SetupCommon : SetupUser;
+      items = item_count.exists(serial) ? item_count[serial] : 0;
+      if (serial != first_serial) steps += (previous_items > setup) ? previous_items : setup;
+      previous_items = items;
+      if (items == 0) continue;
+      check(item_last[serial] - item_first[serial] + 1 == items,
+            $sformatf("descriptor %0d: %0d items over %0d cycles", serial, items,
+                      item_last[serial] - item_first[serial] + 1));
+      rate_cands += item_cands[serial];
+      rate_descs++;
+      if (!have_previous) begin
+        batch_first = item_first[serial];
+        rate_bound_cycles += items;
+      end else begin
+        gap = item_first[serial] - item_last[previous] - 1;
+        allowed = steps - item_count[previous];
+        if (gap != 0) rate_stalled++;
+        check(gap <= allowed, $sformatf(
+              "descriptor %0d, %0d after descriptor %0d of %0d items: %0d idle cycles, %0d allowed",
+              serial, serial - previous, previous, item_count[previous], gap, allowed));
+        rate_bound_cycles += allowed + items;
+      end
+      batch_last = item_last[serial];
+      have_previous = 1'b1;
+      previous = serial;
+      steps = 0;
+    end
+    if (have_previous) rate_cycles += batch_last - batch_first + 1;
+  endtask
+
+  function automatic void report_rate(string what);
+    real measured = real'(rate_cands) / real'(rate_cycles);
+    real bound = real'(rate_cands) / real'(rate_bound_cycles);
+    $display("%s: %0d candidates of %0d descriptors in %0d cycles, %0.3f per cycle", what,
+             rate_cands, rate_descs, rate_cycles, measured);
+    $display("%s: set-up bound %0d cycles, %0.3f per cycle; %0d descriptors started after a stall",
+             what, rate_bound_cycles, bound, rate_stalled);
+    check(rate_cands > 0 && rate_cycles <= rate_bound_cycles,
+          $sformatf("%s: %0d cycles, the set-up bound allows %0d", what, rate_cycles,
+                    rate_bound_cycles));
+  endfunction
+
+  // Small descriptors, each with its own random N and Mmax, so divisions are hardly ever skipped
+  task automatic test_throughput_small();
+    hash_plan plan;
+    desc_t set_descs[$];
+    desc_t d;
+    int unsigned m[NumLevels];
+    int unsigned m_max[NumLevels];
+    int unsigned total;
+    int unsigned parts;
+    int unsigned first;
+    for (int unsigned c = 0; c < Cells; c++) random_cell(c);
+    ready_percent = 100;
+    y_gap_percent = 0;
+    desc_gap_percent = 0;
+    for (int unsigned batch = 0; batch < 10; batch++) begin
+      first = plans.size();
+      for (int unsigned k = 0; k < NumContexts; k++) begin
+        advance_time(k);
+        plan = new_plan(k);
+        for (int unsigned set = 0; set < 10; set++) begin
+          set_descs.delete();
+          parts = (set < 2) ? 1 : 1 + $urandom % 4;
+          for (int unsigned part = 0; part < parts; part++) begin
+            d = random_desc(plan, set, set < 2);
+            total = 4 + $urandom % 253;
+            d.n_cce = NCceW'(total);
+            total = 0;
+            for (int unsigned level = 0; level < NumLevels; level++) begin
+              m[level] = ($urandom % 2 == 0) ? 0 : 1 + $urandom % 3;
+              m_max[level] = m[level] + $urandom % (9 - m[level]);
+              if (m_max[level] == 0) m_max[level] = 1 + $urandom % 8;
+              total += m[level];
+            end
+            if (total == 0) m[2] = 1;
+            if (m_max[2] < m[2]) m_max[2] = m[2];
+            d.m = levels(m[0], m[1], m[2], m[3], m[4]);
+            d.m_max = levels(m_max[0], m_max[1], m_max[2], m_max[3], m_max[4]);
+            set_descs.push_back(d);
+          end
+          add_set(plan, set_descs);
+        end
+      end
+      run_batch(first);
+    end
+    report_rate("throughput_small");
+    settle();
+  endtask
+
+  // The target 1 mix: eight cells of ten sets on three CORESETs, five levels of eight
+  // candidates, two common sets first
+  task automatic test_throughput_target1();
+    int unsigned set_coreset[10] = '{0, 0, 0, 1, 1, 1, 2, 2, 0, 0};
+    int unsigned coreset_n_cce[NumCoresets] = '{136, 160, 192};
+    hash_plan plan;
+    desc_t one[$];
+    int unsigned first;
+    int unsigned cell_index;
+    int unsigned coreset;
+    for (int unsigned c = 0; c < Cells; c++) random_cell(c);
+    ready_percent = 100;
+    y_gap_percent = 0;
+    desc_gap_percent = 0;
+    for (int unsigned batch = 0; batch < Cells / NumContexts; batch++) begin
+      first = plans.size();
+      for (int unsigned k = 0; k < NumContexts; k++) begin
+        cell_index = batch * NumContexts + k;
+        advance_time(cell_index);
+        plan = new_plan(cell_index);
+        for (int unsigned set = 0; set < 10; set++) begin
+          coreset = set_coreset[set];
+          one = '{fixed_desc(plan, set, set < 2, coreset, coreset_n_cce[coreset],
+                             levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8), 0)};
+          one[0].carrier = CellW'(cell_index);
+          add_set(plan, one);
+        end
+      end
+      run_batch(first);
+    end
+    report_rate("throughput_target1");
+    check(rate_stalled == 0, $sformatf("%0d stalls in the target 1 mix", rate_stalled));
+    settle();
+  endtask
+
   // Random plans, backpressure on every stream, several cells
   task automatic test_random(input int unsigned plan_count, input bit with_resets);
     int unsigned first = 0;
@@ -999,6 +1204,8 @@ module tb_hash;
       "y_jumps": test_y_jumps();
       "desc_waits_y": test_desc_waits_y();
       "throughput": test_throughput();
+      "throughput_small": test_throughput_small();
+      "throughput_target1": test_throughput_target1();
       "random": test_random(400, 1'b0);
       "reset_traffic": test_random(300, 1'b1);
       default: close_test($sformatf("unknown test %s", test_name));

@@ -1,10 +1,12 @@
 // Descriptor set-up: the constants of all five levels, worked out in parallel
 //
-// We take the descriptor at the head of the queue once its Y is valid, add n_ci to Y and start
-// one lane per level. A lane reduces (Y + n_ci) mod K and divides K by Mmax with one
-// compare-subtract a cycle, so a user-specific descriptor takes 20 cycles and a common one 11,
-// and one whose operands match the lane's last ones takes a single cycle. This runs while the
-// previous descriptor streams, and the result waits here until the stream takes it.
+// We take the descriptor at the head of the queue into a capture register once its Y is valid,
+// so the queue and Y table reads end in flops. The lanes check its shape and operands in the
+// next cycle. When the stream takes the previous result we launch it, and one cycle later the
+// five lanes, one per level, start from the capture register. A lane reduces (Y + n_ci) mod K in
+// 9 steps and divides K by Mmax in 5, both two bits a cycle, and skips a division whose operands
+// match its last ones. The result waits in the lanes until the stream takes it, while the next
+// descriptor waits in the capture register.
 module cal_cand_setup #(
     parameter type desc_t = cal_pkg::desc_t,
     parameter type cand_t = cal_pkg::cand_t
@@ -31,15 +33,21 @@ module cal_cand_setup #(
   import cal_pkg::*;
   import cal_hash_pkg::*;
 
-  typedef enum logic {
+  // The start has a cycle of its own, so the stream's take reaches only a few flops and the
+  // wide lane loads hang on a state flop
+  typedef enum logic [1:0] {
     SetupIdle,
+    SetupStart,
     SetupRun
   } setup_state_e;
 
   setup_state_e                 state_q;
   logic                         y_ready;
   logic                         free;
-  logic                         load;
+  logic                         capture;
+  logic                         check;
+  logic                         launch;
+  logic                         start;
   logic         [    HashW-1:0] y;
   logic         [  OffsetW-1:0] offset;
   logic         [NumLevels-1:0] lane_active;
@@ -63,10 +71,45 @@ module cal_cand_setup #(
   end
 
   assign y_ready = head.common || y_valid;
+
+  // Capture register
+  logic             cap_valid_q;
+  logic             cap_checked_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t            cap_q;  // the CORESET is read only at the head
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HashW-1:0] cap_y_q;
+
   assign free = (state_q == SetupIdle) || (setup_valid && setup_ready);
-  assign load = head_valid && y_ready && free;
-  assign head_pop = load;
-  assign offset = head.common ? '0 : OffsetW'(y) + OffsetW'(head.n_ci);
+  assign start = (state_q == SetupStart);
+  assign check = cap_valid_q && !cap_checked_q;
+  assign launch = cap_valid_q && cap_checked_q && free;
+  assign capture = head_valid && y_ready && (!cap_valid_q || start);
+  assign head_pop = capture;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_valid_q   <= 1'b0;
+      cap_checked_q <= 1'b0;
+    end else if (capture) begin
+      cap_valid_q   <= 1'b1;
+      cap_checked_q <= 1'b0;
+    end else if (start) begin
+      cap_valid_q   <= 1'b0;
+      cap_checked_q <= 1'b0;
+    end else if (check) begin
+      cap_checked_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      cap_q   <= head;
+      cap_y_q <= head.common ? '0 : y;
+    end
+  end
+
+  assign offset = OffsetW'(cap_y_q) + OffsetW'(cap_q.n_ci);
 
   // One lane per level
   for (genvar level = 0; level < NumLevels; level++) begin : g_lane
@@ -75,11 +118,12 @@ module cal_cand_setup #(
     ) u_lane (
         .clk        (clk),
         .rst_n      (rst_n),
-        .start      (load),
-        .n_cce      (head.n_cce),
-        .m          (head.m[level]),
-        .m_max      (head.m_max[level]),
-        .common     (head.common),
+        .check      (check),
+        .start      (start),
+        .n_cce      (cap_q.n_cce),
+        .m          (cap_q.m[level]),
+        .m_max      (cap_q.m_max[level]),
+        .common     (cap_q.common),
         .offset     (offset),
         .active     (lane_active[level]),
         .empty      (lane_empty[level]),
@@ -96,7 +140,9 @@ module cal_cand_setup #(
       state_q <= SetupIdle;
       empty_q <= '0;
     end else begin
-      if (load) begin
+      if (launch) begin
+        state_q <= SetupStart;
+      end else if (start) begin
         state_q <= SetupRun;
         empty_q <= lane_empty;
       end else begin
@@ -114,20 +160,20 @@ module cal_cand_setup #(
   logic [CellW-1:0] cell_q;
 
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (start) begin
       setup_cand.set_end  <= 1'b0;
-      setup_cand.tag      <= head.tag;
-      setup_cand.carrier  <= head.carrier;
-      setup_cand.set      <= head.set;
-      setup_cand.common   <= head.common;
-      setup_cand.occasion <= head.occasion;
+      setup_cand.tag      <= cap_q.tag;
+      setup_cand.carrier  <= cap_q.carrier;
+      setup_cand.set      <= cap_q.set;
+      setup_cand.common   <= cap_q.common;
+      setup_cand.occasion <= cap_q.occasion;
       setup_cand.level    <= '0;
       setup_cand.start    <= '0;
-      setup_cand.vids     <= head.vids;
-      setup_set_last      <= head.set_last;
-      setup_n_cce         <= head.n_cce;
+      setup_cand.vids     <= cap_q.vids;
+      setup_set_last      <= cap_q.set_last;
+      setup_n_cce         <= cap_q.n_cce;
       setup_levels        <= lane_active;
-      cell_q              <= head.cell_index;
+      cell_q              <= cap_q.cell_index;
     end
   end
 
@@ -136,20 +182,33 @@ module cal_cand_setup #(
   assign level_empty_cell = cell_q;
 
   assign setup_valid = (state_q == SetupRun) && !lanes_busy && (empty_q == '0);
-  assign idle = (state_q == SetupIdle);
+  assign idle = (state_q == SetupIdle) && !cap_valid_q;
 
 `ifndef SYNTHESIS
   // Y is never used while invalid
-  assert property (@(posedge clk) disable iff (!rst_n) load && !head.common |-> y_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) load && head.common |-> head.n_ci == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) capture && !head.common |-> y_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) capture && head.common |-> head.n_ci == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   load |-> head.n_cce != '0 && head.n_cce <= NCceW'(256));
+                   capture |-> head.n_cce != '0 && head.n_cce <= NCceW'(256));
   assert property (@(posedge clk) disable iff (!rst_n)
-                   load |-> head.coreset < CoresetW'(NumCoresets));
+                   capture |-> head.coreset < CoresetW'(NumCoresets));
   assert property (@(posedge clk) disable iff (!rst_n)
                    setup_valid && !setup_ready |=> setup_valid && $stable(
       setup_cand
   ));
+
+  // Test plan cover points
+  logic [NumLevels-1:0] wrapped;
+
+  for (genvar level = 0; level < NumLevels; level++) begin : g_wrapped
+    assign wrapped[level] = lane_active[level]
+        && (NCceW'(cap_q.m[level]) > (cap_q.n_cce >> level));
+  end
+
+  cov_wrapped_level :
+  cover property (@(posedge clk) disable iff (!rst_n) start && (wrapped != '0));
+  cov_level_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) level_empty_valid);
 `endif
 
 endmodule

@@ -44,6 +44,7 @@ module cal_cand_stream #(
   logic          [    LevelW-1:0] level_q;
   logic          [ NumLevels-1:0] levels_left_q;
   logic          [        MW-1:0] m_index_q;
+  logic                           last_m_q;
   logic          [OccupancyW-1:0] occupancy_q;
 
   // Running floor term
@@ -57,7 +58,6 @@ module cal_cand_stream #(
   logic          [ SpanDiffW-1:0] step_diff;
   logic                           carry;
   logic                           can_issue;
-  logic                           last_m;
   logic                           last_level;
   logic                           issue_cand;
   logic                           issue_end;
@@ -83,16 +83,33 @@ module cal_cand_stream #(
 
   // Issue control
   assign can_issue = (occupancy_q < OccupancyW'(OutDepth));
-  assign last_m = (m_index_q == level_const.last_m);
   assign last_level = (levels_left_q == '0);
   assign issue_cand = (state_q == StreamLevels) && can_issue;
   assign issue_end = (state_q == StreamEnd) && can_issue;
   assign issue = issue_cand || issue_end;
-  assign finishing = issue_end || (issue_cand && last_m && last_level && !bank_set_last_q);
+  assign finishing = issue_end || (issue_cand && last_m_q && last_level && !bank_set_last_q);
   assign setup_ready = (state_q == StreamIdle) || finishing;
   assign take = setup_valid && setup_ready;
   assign first_level = lowest_level(setup_levels);
   assign next_level = lowest_level(levels_left_q);
+
+  // The last-m flag is worked out a candidate ahead, because the set-up launch hangs on it
+  // through setup_ready
+  logic [MW-1:0] first_last_m;
+  logic [MW-1:0] next_last_m;
+
+  always_comb begin
+    first_last_m = '0;
+    next_last_m = '0;
+    for (int level = 0; level < NumLevels; level++) begin
+      if (first_level[level]) begin
+        first_last_m = setup_const[level].last_m;
+      end
+      if (next_level[level]) begin
+        next_last_m = bank_const_q[level].last_m;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,6 +117,7 @@ module cal_cand_stream #(
       level_q       <= '0;
       levels_left_q <= '0;
       m_index_q     <= '0;
+      last_m_q      <= 1'b0;
     end else if (take) begin
       if (setup_levels != '0) begin
         state_q <= StreamLevels;
@@ -111,13 +129,16 @@ module cal_cand_stream #(
       level_q       <= level_index(first_level);
       levels_left_q <= setup_levels & ~first_level;
       m_index_q     <= '0;
+      last_m_q      <= (first_last_m == '0);
     end else if (issue_cand) begin
-      if (!last_m) begin
+      if (!last_m_q) begin
         m_index_q <= m_index_q + 1'b1;
+        last_m_q  <= (m_index_q + 1'b1 == level_const.last_m);
       end else if (!last_level) begin
         level_q       <= level_index(next_level);
         levels_left_q <= levels_left_q & ~next_level;
         m_index_q     <= '0;
+        last_m_q      <= (next_last_m == '0);
       end else begin
         state_q <= bank_set_last_q ? StreamEnd : StreamIdle;
       end
@@ -138,7 +159,7 @@ module cal_cand_stream #(
 
   // Floor term, F(m+1) = F(m) + q0 + carry with carry from R + r0 >= L * Mmax
   always_ff @(posedge clk) begin
-    if (take || (issue_cand && last_m)) begin
+    if (take || (issue_cand && last_m_q)) begin
       step_sum_q   <= '0;
       step_below_q <= 1'b1;
       floor_base_q <= '0;
@@ -280,6 +301,8 @@ module cal_cand_stream #(
                    p1_valid_q && push_cand.set_end |->
                    push_cand.level == '0 && push_cand.start == '0 && push_cand.vids == '0);
   assert property (@(posedge clk) disable iff (!rst_n) issue_cand |-> level_const.last_m < MW'(8));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == StreamLevels |-> last_m_q == (m_index_q == level_const.last_m));
 `endif
 
 endmodule

@@ -34,6 +34,7 @@ module cal_y_datapath #(
   typedef enum logic [2:0] {
     YIdle,
     YExponent,
+    YLead,
     YStart,
     YRun,
     YWrite
@@ -74,6 +75,8 @@ module cal_y_datapath #(
   logic                                use_store_q;
   logic     [    ExpW-1:0]             jump_exponent_q;
   logic     [    ExpW-1:0]             restart_exponent_q;
+  logic     [   LeadW-1:0]             lead_q;
+  logic                                zero_q;
   logic     [   HashW-1:0]             base_q;
   logic     [    ExpW-1:0]             exponent_q;
   logic     [     LeadW:0]             bits_left_q;
@@ -160,7 +163,8 @@ module cal_y_datapath #(
     end
   end
 
-  // Leading one of the exponent, whose bits below it are then scanned MSB first
+  // Leading one of the exponent, whose bits below it are then scanned MSB first. The position
+  // and the zero flag are registered before YStart, where they steer the shift and the preset.
   assign exponent = use_store_q ? jump_exponent_q : restart_exponent_q;
   assign base = use_store_q ? stored_y_q : c_rnti_q;
 
@@ -170,6 +174,13 @@ module cal_y_datapath #(
       if (exponent[position]) begin
         lead = LeadW'(position);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == YLead) begin
+      lead_q <= lead;
+      zero_q <= (exponent == '0);
     end
   end
 
@@ -187,9 +198,9 @@ module cal_y_datapath #(
   always_ff @(posedge clk) begin
     if (state_q == YStart) begin
       base_q           <= base;
-      exponent_q       <= exponent << (ExpW - 32'(lead));
-      bits_left_q      <= (LeadW + 1)'(lead);
-      op_q             <= (lead == '0) ? OpFinal : OpSquare;
+      exponent_q       <= exponent << (ExpW - 32'(lead_q));
+      bits_left_q      <= (LeadW + 1)'(lead_q);
+      op_q             <= (lead_q == '0) ? OpFinal : OpSquare;
       final_launched_q <= 1'b0;
     end else if (launch) begin
       unique case (op_q)
@@ -214,7 +225,7 @@ module cal_y_datapath #(
 
   // The product starts as A, or as the stored Y itself when the exponent is 0
   assign preset = (state_q == YStart);
-  assign preset_value = (exponent == '0) ? base : a_q;
+  assign preset_value = zero_q ? base : a_q;
 
   cal_mod_mult u_mult (
       .clk         (clk),
@@ -239,8 +250,9 @@ module cal_y_datapath #(
             state_q <= YExponent;
           end
         end
-        YExponent: state_q <= YStart;
-        YStart: state_q <= (exponent == '0) ? YWrite : YRun;
+        YExponent: state_q <= YLead;
+        YLead: state_q <= YStart;
+        YStart: state_q <= zero_q ? YWrite : YRun;
         YRun: begin
           if (!mult_busy && final_launched_q) begin
             state_q <= YWrite;
@@ -298,6 +310,16 @@ module cal_y_datapath #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q == YStart |-> d_q >= HashW'(2) && a_q < d_q);
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> product < d_q);
+
+  // Test plan cover point: a restart in a later frame, or a jump over more than half a frame
+  logic [ExpW-1:0] half_frame;
+
+  assign half_frame = ExpW'(5) << cell_cfg[cell_q].numerology;
+
+  cov_y_long_jump :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  state_q == YLead && ((stored_valid_q && !restart_q && frame_q != stored_frame_q)
+                  || (use_store_q && jump_exponent_q > half_frame)));
 `endif
 
 endmodule

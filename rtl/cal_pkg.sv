@@ -74,6 +74,7 @@ package cal_pkg;
   localparam int unsigned CceCntW = 12;
   localparam int unsigned CandLimitW = 11;
   localparam int unsigned StampW = 16;
+  localparam int unsigned PlanSeqW = 3;
   localparam int unsigned RowW = 128;
   localparam int unsigned RowIdxW = 4;
   localparam int unsigned LaneIdxW = 13;
@@ -323,11 +324,17 @@ package cal_pkg;
     logic [CceCntW-1:0]  cce_total;
   } set_end_t;
 
-  // Plan limits loaded into the tracker
+  // Limits of one carrier, as the tracker holds them
   typedef struct packed {
     logic [CandLimitW-1:0] cand_limit;
     logic [CceCntW-1:0]    cce_limit;
   } limits_t;
+
+  // Carrier start from the budget engine to the tracker
+  typedef struct packed {
+    logic [CellW-1:0] cell_index;
+    logic [CellW-1:0] carrier;
+  } carrier_start_t;
 
   // Plan context read by the emitter
   typedef struct packed {
@@ -355,6 +362,17 @@ package cal_pkg;
     logic [SetW-1:0]     dropped_sets;
     logic                common_overflow;
   } plan_sum_t;
+
+  // Feedback settings of a cell as one tick takes them
+  typedef struct packed {
+    logic [DelayW-1:0]        switch_delay;
+    logic [DelayW-1:0]        skip_delay;
+    logic [DelayW-1:0]        fallback_delay;
+    logic [TimerW-1:0]        fallback_timer;
+    logic                     timer_nonzero;
+    logic                     timer_one;
+    logic [2:0][SkipDurW-1:0] skip_duration;
+  } fb_settings_t;
 
   // Job id as carried on the job streams and results
   typedef struct packed {
@@ -482,7 +500,10 @@ package cal_pkg;
     logic                 tick;
     logic [CellW-1:0]     tick_cell;
     logic [QueueIdxW-1:0] tick_slot_index;
+    logic                 tick_commit;
     logic                 tick_error;
+    logic                 decided;
+    logic                 decided_plan;
     logic                 plan;
     logic [CellW-1:0]     plan_cell;
   } cal_event_t;
@@ -494,8 +515,10 @@ package cal_pkg;
     logic [CellW-1:0]          ce_cell;
     logic [2:0]                ce_count;
     logic                      plan_done;
+    logic [PlanSeqW-1:0]       plan_seq;
     logic [CellW-1:0]          plan_cell;
     logic [StampW-1:0]         plan_arrival;
+    logic [StampW-1:0]         plan_finish;
   } emit_event_t;
 
   // Slots per frame for a numerology

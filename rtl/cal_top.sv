@@ -97,6 +97,7 @@ module cal_top #(
   // Store outputs
   logic                                 init_done;
   cell_cfg_t [MaxCells-1:0]             cell_cfg;
+  cell_cfg_t [MaxCells-1:0]             pending_cfg;
   set_sum_t [MaxCells-1:0][NumSets-1:0] set_sum;
   logic [MaxCells-1:0]                  cell_active;
   logic [MaxCells-1:0]                  commit_pending;
@@ -156,7 +157,8 @@ module cal_top #(
 
   // Tracker
   logic        plan_start;
-  limits_t     limits;
+  logic        carrier_start;
+  carrier_start_t carrier_info;
   logic        undo_valid;
   logic        undo_ready;
   undo_t       undo;
@@ -290,6 +292,7 @@ module cal_top #(
       .swap_rsp_valid        (swap_rsp_valid),
       .swap_rsp              (swap_rsp),
       .cell_cfg              (cell_cfg),
+      .pending_cfg           (pending_cfg),
       .set_sum               (set_sum),
       .cell_active           (cell_active),
       .commit_pending        (commit_pending),
@@ -379,7 +382,9 @@ module cal_top #(
       .cand_ready   (cand_ready),
       .cand         (cand),
       .plan_start   (plan_start),
-      .limits       (limits),
+      .carrier_start(carrier_start),
+      .carrier_info (carrier_info),
+      .cell_cfg     (cell_cfg),
       .undo_valid   (undo_valid_masked),
       .undo_ready   (undo_ready),
       .undo         (undo),
@@ -411,7 +416,8 @@ module cal_top #(
       .desc_ready    (desc_ready_masked),
       .desc          (desc),
       .plan_start    (plan_start),
-      .limits        (limits),
+      .carrier_start (carrier_start),
+      .carrier_info  (carrier_info),
       .undo_valid    (undo_valid),
       .undo_ready    (undo_ready_masked),
       .undo          (undo),
@@ -443,6 +449,7 @@ module cal_top #(
       .pend               (pend),
       .ctx                (ctx),
       .epoch              (epoch),
+      .now                (now),
       .job_tvalid         (emitter_job_tvalid),
       .job_tready         (job_tready),
       .job_tdata          (job_tdata),
@@ -479,6 +486,7 @@ module cal_top #(
       .deadline              (deadline),
       .now                   (now),
       .cell_cfg              (cell_cfg),
+      .pending_cfg           (pending_cfg),
       .cal_event             (cal_event),
       .emit_event            (emit_event),
       .plan_sum_valid        (plan_sum_valid),

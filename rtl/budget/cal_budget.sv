@@ -1,10 +1,11 @@
 // Budget and drop engine
 //
-// We run one plan at a time. The setup block orders the sets and sends their descriptors, and the
-// tracker's set ends come back here in plan order, where each one admits its set or starts the
-// drop. A drop stops new sets, waits for the set ends of the sets already sent, replays the trial
-// entries to the tracker as undos and rewinds the pending list. The plan ends with a plan-end
-// entry and a summary.
+// We run one plan at a time and, inside it, one carrier at a time. The setup block orders the
+// parts and sends their descriptors, and the tracker's set ends come back here in order, where each
+// one admits its part or starts the drop of the rest of the carrier. A drop stops the carrier's new
+// parts, waits for the set ends of the parts already sent, replays the trial entries to the tracker
+// as undos and rewinds the pending list. Each carrier ends with its summary, and the plan with a
+// plan-end entry.
 module cal_budget #(
     parameter cal_pkg::cal_cfg_t Cfg = cal_pkg::CfgFlagship
 ) (
@@ -24,7 +25,8 @@ module cal_budget #(
     input  logic                                                                desc_ready,
     output cal_pkg::desc_t                                                      desc,
     output logic                                                                plan_start,
-    output cal_pkg::limits_t                                                    limits,
+    output logic                                                                carrier_start,
+    output cal_pkg::carrier_start_t                                             carrier_info,
     output logic                                                                undo_valid,
     input  logic                                                                undo_ready,
     output cal_pkg::undo_t                                                      undo,
@@ -57,21 +59,29 @@ module cal_budget #(
   typedef enum logic [2:0] {
     PlanIdle,
     PlanOrder,
-    PlanRun,
-    PlanReplay,
+    CarrierPick,
+    CarrierLoad,
+    CarrierRun,
+    CarrierReplay,
     PlanEnd
   } plan_state_e;
 
   plan_state_e state;
   logic [CellW-1:0] plan_cell;
   logic [TagW-1:0] plan_tag;
+  logic [FrameW-1:0] plan_frame;
+  logic [SlotW-1:0] plan_slot;
+  logic [MaxCells-1:0] carriers_done;
+  logic [CellW-1:0] run_carrier;
   logic drop;
   logic common_overflow;
   logic [CandCntW-1:0] kept_cands;
   logic [CceCntW-1:0] kept_cces;
-  logic [SetW-1:0] kept_user_sets;
-  logic [SetW-1:0] sets_started;
-  logic [SetW-1:0] sets_ended;
+  logic [SetW-1:0] kept_user_parts;
+  logic [SetW-1:0] carrier_parts;
+  logic [SetW-1:0] carrier_user_parts;
+  logic [SetW-1:0] parts_started;
+  logic [SetW-1:0] parts_ended;
   logic [DrainW-1:0] drain_count;
 
   // Setup and pending list hooks
@@ -79,51 +89,76 @@ module cal_budget #(
   logic setup_busy;
   logic set_started;
   logic [SetW-1:0] started_set;
-  logic [SetW-1:0] plan_sets;
-  logic [SetW-1:0] plan_user_sets;
+  logic [MaxCells-1:0] plan_carriers;
+  logic [SetW-1:0] part_count;
+  logic [SetW-1:0] user_part_count;
+  logic setup_held;
   logic admit;
   logic end_write;
   logic end_space;
   logic replay_start;
   logic replay_done;
   logic pending_empty;
-  logic sets_done;
 
   assign plan_ready = state == PlanIdle && drain_count == '0;
   assign accept = plan_valid && plan_ready;
   assign planning_idle = state == PlanIdle;
 
-  // Decisions
-  logic exceeds;
-  logic user_end;
+  // Carrier order: the plan cell's own carrier first, then the scheduled carriers by index
+  logic [MaxCells-1:0] carriers_left;
+  logic [CellW-1:0] next_carrier;
 
-  assign exceeds = set_end.cand_total > CandCntW'(limits.cand_limit)
-      || set_end.cce_total > limits.cce_limit;
+  always_comb begin
+    carriers_left = plan_carriers & ~carriers_done;
+    next_carrier = plan_cell;
+    if (!carriers_left[plan_cell]) begin
+      for (int carrier = MaxCells - 1; carrier >= 0; carrier--) begin
+        if (carriers_left[carrier]) begin
+          next_carrier = CellW'(carrier);
+        end
+      end
+    end
+  end
+
+  // Decisions. A carrier is decided when every part it started has its set end and, without a
+  // drop, every part has started. Parts of a dropped carrier that the setup still holds are
+  // discarded before the next carrier starts.
+  logic user_end;
+  logic carrier_next;
+  logic carrier_decided;
+
   assign user_end = set_end_valid && !set_end.common;
   assign admit = user_end && !drop && !set_end.overflow;
-
-  assign sets_done = drop ? sets_ended == sets_started : sets_ended == plan_sets;
-  assign replay_start = state == PlanRun && sets_done && !setup_busy && drop;
-  assign end_write = state == PlanEnd && end_space;
+  assign carrier_next = state == CarrierPick && carriers_left != '0 && drain_count == '0
+      && !setup_held;
+  assign carrier_decided = state == CarrierRun && parts_ended == parts_started
+      && (drop || parts_started == carrier_parts);
+  assign replay_start = carrier_decided && drop;
+  assign end_write = state == PlanEnd && !setup_busy && end_space;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= PlanIdle;
       plan_cell <= '0;
       plan_tag <= '0;
-      limits <= '0;
+      carriers_done <= '0;
+      run_carrier <= '0;
       plan_start <= 1'b0;
+      carrier_start <= 1'b0;
       drop <= 1'b0;
       common_overflow <= 1'b0;
       kept_cands <= '0;
       kept_cces <= '0;
-      kept_user_sets <= '0;
-      sets_started <= '0;
-      sets_ended <= '0;
+      kept_user_parts <= '0;
+      carrier_parts <= '0;
+      carrier_user_parts <= '0;
+      parts_started <= '0;
+      parts_ended <= '0;
       // Starting drained keeps plan_ready low in reset and for a few cycles after it
       drain_count <= DrainW'(TrackerDrain);
     end else begin
       plan_start <= accept;
+      carrier_start <= carrier_next;
 
       case (state)
         PlanIdle: begin
@@ -131,53 +166,73 @@ module cal_budget #(
             state <= PlanOrder;
           end
         end
-        PlanOrder: state <= PlanRun;
-        PlanRun: begin
-          if (sets_done && !setup_busy) begin
-            state <= drop ? PlanReplay : PlanEnd;
+        PlanOrder: state <= CarrierPick;
+        CarrierPick: begin
+          if (carriers_left == '0) begin
+            state <= PlanEnd;
+          end else if (carrier_next) begin
+            state <= CarrierLoad;
+            run_carrier <= next_carrier;
+            carriers_done[next_carrier] <= 1'b1;
           end
         end
-        PlanReplay: begin
+        CarrierLoad: begin
+          state <= CarrierRun;
+          carrier_parts <= part_count;
+          carrier_user_parts <= user_part_count;
+        end
+        CarrierRun: begin
+          if (carrier_decided) begin
+            state <= drop ? CarrierReplay : CarrierPick;
+          end
+        end
+        CarrierReplay: begin
           if (replay_done) begin
-            state <= PlanEnd;
+            state <= CarrierPick;
           end
         end
         PlanEnd: begin
-          if (end_space) begin
+          if (end_write) begin
             state <= PlanIdle;
           end
         end
-        default:   state <= PlanIdle;
+        default: state <= PlanIdle;
       endcase
 
+      // The last carrier's drop must not reach the next plan's prefetch
       if (accept) begin
         plan_cell <= plan.cell_index;
         plan_tag <= plan.tag;
-        limits.cand_limit <= cell_cfg[plan.cell_index].cand_limit;
-        limits.cce_limit <= cell_cfg[plan.cell_index].cce_limit;
+        carriers_done <= '0;
+        drop <= 1'b0;
+      end
+
+      // Cleared with the switch of run_carrier, so the setup never sees the old drop on the new
+      // carrier
+      if (carrier_next) begin
         drop <= 1'b0;
         common_overflow <= 1'b0;
         kept_cands <= '0;
         kept_cces <= '0;
-        kept_user_sets <= '0;
-        sets_started <= '0;
-        sets_ended <= '0;
+        kept_user_parts <= '0;
+        parts_started <= '0;
+        parts_ended <= '0;
       end else begin
         if (set_started) begin
-          sets_started <= sets_started + 1'b1;
+          parts_started <= parts_started + 1'b1;
         end
         if (set_end_valid) begin
-          sets_ended <= sets_ended + 1'b1;
+          parts_ended <= parts_ended + 1'b1;
         end
         if (set_end_valid && set_end.common) begin
           kept_cands <= set_end.cand_total;
           kept_cces <= set_end.cce_total;
-          common_overflow <= exceeds;
+          common_overflow <= set_end.overflow;
         end
         if (admit) begin
           kept_cands <= set_end.cand_total;
           kept_cces <= set_end.cce_total;
-          kept_user_sets <= kept_user_sets + 1'b1;
+          kept_user_parts <= kept_user_parts + 1'b1;
         end
         if (user_end && set_end.overflow) begin
           drop <= 1'b1;
@@ -192,21 +247,34 @@ module cal_budget #(
     end
   end
 
-  // Plan summary
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      plan_frame <= plan.frame;
+      plan_slot <= plan.slot;
+    end
+  end
+
+  assign carrier_info.cell_index = plan_cell;
+  assign carrier_info.carrier = run_carrier;
+
+  // Carrier summary, sent when the carrier is decided and before its rollback
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       plan_sum_valid <= 1'b0;
     end else begin
-      plan_sum_valid <= end_write;
+      plan_sum_valid <= carrier_decided;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (end_write) begin
+    if (carrier_decided) begin
       plan_sum.cell_index <= plan_cell;
+      plan_sum.carrier <= run_carrier;
+      plan_sum.frame <= plan_frame;
+      plan_sum.slot <= plan_slot;
       plan_sum.kept_cands <= kept_cands;
       plan_sum.kept_cces <= kept_cces;
-      plan_sum.dropped_sets <= plan_user_sets - kept_user_sets;
+      plan_sum.dropped_sets <= carrier_user_parts - kept_user_parts;
       plan_sum.common_overflow <= common_overflow;
     end
   end
@@ -214,30 +282,33 @@ module cal_budget #(
   cal_budget_setup #(
       .Cfg(Cfg)
   ) u_setup (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (accept),
-      .plan          (plan),
-      .plan_cell     (plan_cell),
-      .plan_tag      (plan_tag),
-      .run           (state == PlanRun),
-      .stop          (drop),
-      .cell_cfg      (cell_cfg),
-      .set_sum       (set_sum),
-      .row_req_valid (row_req_valid),
-      .row_req_ready (row_req_ready),
-      .row_req       (row_req),
-      .row_rsp_valid (row_rsp_valid),
-      .row_rsp       (row_rsp),
-      .desc_valid    (desc_valid),
-      .desc_ready    (desc_ready),
-      .desc          (desc),
-      .set_started   (set_started),
-      .started_set   (started_set),
-      .plan_sets     (plan_sets),
-      .plan_user_sets(plan_user_sets),
-      .busy          (setup_busy),
-      .ctx           (ctx)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (accept),
+      .plan           (plan),
+      .plan_cell      (plan_cell),
+      .plan_tag       (plan_tag),
+      .run            (state == CarrierRun),
+      .run_carrier    (run_carrier),
+      .stop           (drop),
+      .cell_cfg       (cell_cfg),
+      .set_sum        (set_sum),
+      .row_req_valid  (row_req_valid),
+      .row_req_ready  (row_req_ready),
+      .row_req        (row_req),
+      .row_rsp_valid  (row_rsp_valid),
+      .row_rsp        (row_rsp),
+      .desc_valid     (desc_valid),
+      .desc_ready     (desc_ready),
+      .desc           (desc),
+      .set_started    (set_started),
+      .started_set    (started_set),
+      .plan_carriers  (plan_carriers),
+      .part_count     (part_count),
+      .user_part_count(user_part_count),
+      .held           (setup_held),
+      .busy           (setup_busy),
+      .ctx            (ctx)
   );
 
   cal_budget_pending #(
@@ -273,22 +344,26 @@ module cal_budget #(
   assign unused_ctx_free = ctx_free_valid ^ (^ctx_free_tag);
 
 `ifndef SYNTHESIS
-  // Set ends come back in the order the sets were started
+  // Set ends come back in the order the parts of the carrier were started
   logic [SetW-1:0] started_order[NumSets];
   int started_count;
   int ended_count;
-  int summaries;
+  logic [MaxCells-1:0] summarized;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_count <= 0;
       ended_count <= 0;
-      summaries <= 0;
+      summarized <= '0;
     end else begin
       if (accept) begin
+        summarized <= '0;
+      end else if (plan_sum_valid) begin
+        summarized[plan_sum.carrier] <= 1'b1;
+      end
+      if (carrier_start) begin
         started_count <= 0;
         ended_count <= 0;
-        summaries <= 0;
       end else begin
         if (set_started) begin
           started_order[started_count] <= started_set;
@@ -296,9 +371,6 @@ module cal_budget #(
         end
         if (set_end_valid) begin
           ended_count <= ended_count + 1;
-        end
-        if (plan_sum_valid) begin
-          summaries <= summaries + 1;
         end
       end
     end
@@ -308,32 +380,72 @@ module cal_budget #(
                    set_end_valid |-> ended_count < started_count
                    && set_end.set == started_order[ended_count] && set_end.tag == plan_tag);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   entry_valid |-> state == PlanRun && entry.tag == plan_tag && !entry.plan_end);
+                   entry_valid |-> state == CarrierRun && entry.tag == plan_tag && !entry.plan_end);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   set_started |-> state == CarrierRun && !drop);
 
-  // Plans start only on a drained engine, and the tracker is idle at plan start
+  // Plans start only on a drained engine, and undos only once the carrier has drained
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !setup_busy && drain_count == '0);
   assert property (@(posedge clk) disable iff (!rst_n) plan_valid && !plan_ready |=> plan_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   undo_valid |-> state == PlanReplay && sets_ended == sets_started);
+                   undo_valid |-> state == CarrierReplay && parts_ended == parts_started);
 
-  // Drops form a suffix: after the first overflow every later user-specific set overflows too
+  // Drops form a suffix within a carrier
   assert property (@(posedge clk) disable iff (!rst_n)
                    drop && user_end |-> set_end.overflow && !admit);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   drop && state != PlanIdle && !accept |=> drop);
+                   drop && !carrier_next && !accept |=> drop);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   set_end_valid && set_end.common |-> kept_user_sets == '0 && !drop);
+                   set_end_valid && set_end.common |-> kept_user_parts == '0 && !drop
+                   && run_carrier == plan_cell);
   assert property (@(posedge clk) disable iff (!rst_n)
                    common_overflow && user_end |-> set_end.overflow);
 
-  // One summary per plan, and kept totals within the limits unless the common sets overflowed
-  assert property (@(posedge clk) disable iff (!rst_n) plan_sum_valid |-> summaries == 0);
+  // One summary per carrier, and kept totals within the carrier's limits unless the common parts
+  // overflowed
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   plan_sum_valid |-> !summarized[plan_sum.carrier]);
   assert property (@(posedge clk) disable iff (!rst_n)
                    plan_sum_valid && !plan_sum.common_overflow |->
-                   plan_sum.kept_cands <= CandCntW'(limits.cand_limit)
-                   && plan_sum.kept_cces <= limits.cce_limit);
+                   plan_sum.kept_cands <= CandCntW'(cell_cfg[plan_sum.carrier].cand_limit)
+                   && plan_sum.kept_cces <= cell_cfg[plan_sum.carrier].cce_limit);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   plan_sum_valid |-> kept_user_sets <= plan_user_sets);
+                   plan_sum_valid && plan_sum.carrier != plan_sum.cell_index
+                   |-> !plan_sum.common_overflow);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   carrier_decided |-> kept_user_parts <= carrier_user_parts);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   end_write |-> summarized == plan_carriers);
+
+  // Test plan cover points
+  int plans_open;
+  logic own_kept_all;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plans_open <= 0;
+      own_kept_all <= 1'b0;
+    end else begin
+      plans_open <= plans_open + (accept ? 1 : 0) - (pend_valid && pend_ready && pend.plan_end ? 1 : 0);
+      if (accept) begin
+        own_kept_all <= 1'b0;
+      end else if (plan_sum_valid && plan_sum.carrier == plan_sum.cell_index) begin
+        own_kept_all <= plan_sum.dropped_sets == '0;
+      end
+    end
+  end
+
+  cov_rollback_replay: cover property (@(posedge clk) disable iff (!rst_n)
+      undo_valid && undo_ready);
+  cov_common_overflow: cover property (@(posedge clk) disable iff (!rst_n)
+      set_end_valid && set_end.common && set_end.overflow);
+  cov_context_wait: cover property (@(posedge clk) disable iff (!rst_n)
+      planning_idle && plans_open == NumContexts);
+  cov_carrier_wait_rollback: cover property (@(posedge clk) disable iff (!rst_n)
+      state == CarrierReplay && carriers_left != '0);
+  cov_scheduled_drop_own_kept: cover property (@(posedge clk) disable iff (!rst_n)
+      plan_sum_valid && plan_sum.carrier != plan_sum.cell_index && plan_sum.dropped_sets != '0
+      && own_kept_all);
 `endif
 
 endmodule

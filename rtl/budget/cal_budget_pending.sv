@@ -257,6 +257,10 @@ module cal_budget_pending #(
   assert property (@(posedge clk) disable iff (!rst_n) pend_valid && !pend_ready |=> $stable(pend));
   assert property (@(posedge clk) disable iff (!rst_n) undo_valid && !undo_ready |=> undo_valid);
   assert property (@(posedge clk) disable iff (!rst_n) undo_valid && !undo_ready |=> $stable(undo));
+
+  // Test plan cover point: the list is within the tracker's margin of full, so room drops
+  cov_pending_full: cover property (@(posedge clk) disable iff (!rst_n)
+      used > PtrW'(Depth - RoomMargin));
 `endif
 
 endmodule

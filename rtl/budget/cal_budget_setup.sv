@@ -1,9 +1,11 @@
-// Set order, row reads, occasion and variant ids, and descriptors of the running plan
+// Part order, row reads, occasion and variant ids, and descriptors of the running plan
 //
-// We pick the plan's sets in order, read each set's rows into one of two set buffers and send its
-// descriptors from the other, so the reads of the next set hide behind the descriptors of this one.
-// Variant ids are given as the set rows come back and occasion ids as descriptors leave. Both maps
-// live in the plan context that the emitter reads.
+// A part is one set of the plan for one carrier. We fetch the parts carrier by carrier, the
+// scheduling cell's own carrier first, read each part's rows into one of two buffers and send its
+// descriptors from the other, so the reads of the next part hide behind the descriptors of this
+// one. A part goes out only while its carrier is the one the budget engine runs, and the parts of
+// a dropped carrier that were already fetched are discarded. Variant ids are given as the carrier's
+// set row comes back and occasion ids as descriptors leave. Both maps live in the plan context.
 module cal_budget_setup #(
     parameter cal_pkg::cal_cfg_t Cfg = cal_pkg::CfgFlagship
 ) (
@@ -14,6 +16,7 @@ module cal_budget_setup #(
     input  logic               [      cal_pkg::CellW-1:0]                       plan_cell,
     input  logic               [       cal_pkg::TagW-1:0]                       plan_tag,
     input  logic                                                                run,
+    input  logic               [      cal_pkg::CellW-1:0]                       run_carrier,
     input  logic                                                                stop,
     input  cal_pkg::cell_cfg_t [   cal_pkg::MaxCells-1:0]                       cell_cfg,
     input  cal_pkg::set_sum_t  [   cal_pkg::MaxCells-1:0][cal_pkg::NumSets-1:0] set_sum,
@@ -27,8 +30,10 @@ module cal_budget_setup #(
     output cal_pkg::desc_t                                                      desc,
     output logic                                                                set_started,
     output logic               [       cal_pkg::SetW-1:0]                       started_set,
-    output logic               [       cal_pkg::SetW-1:0]                       plan_sets,
-    output logic               [       cal_pkg::SetW-1:0]                       plan_user_sets,
+    output logic               [   cal_pkg::MaxCells-1:0]                       plan_carriers,
+    output logic               [       cal_pkg::SetW-1:0]                       part_count,
+    output logic               [       cal_pkg::SetW-1:0]                       user_part_count,
+    output logic                                                                held,
     output logic                                                                busy,
     output cal_pkg::ctx_t      [cal_pkg::NumContexts-1:0]                       ctx
 );
@@ -65,7 +70,7 @@ module cal_budget_setup #(
     logic [SetW-1:0]              set;
     logic                         common;
     logic [CoresetW-1:0]          coreset;
-    logic [NumCells-1:0]          joined;
+    logic [CellW-1:0]             carrier;
     logic [SymbolBits-1:0]        symbols;
     logic                         scrambling_class;
     logic [NCceW-1:0]             n_cce;
@@ -117,26 +122,21 @@ module cal_budget_setup #(
     return index;
   endfunction
 
-  // Plan sets and their order
-  logic [NumCells-1:0][NumSets-1:0] carrier_mask;
+  // Plan parts and their order
+  logic [MaxCells-1:0][NumSets-1:0] carrier_mask;
   logic ordering;
-  logic [NumSets-1:0] in_plan;
   logic [NumSets-1:0] set_common;
   logic [NumSets-1:0][NumSets-1:0] ahead_next;
   logic [NumSets-1:0][NumSets-1:0] ahead;
+  logic [MaxCells-1:0][NumSets-1:0] part_mask_next;
+  logic [MaxCells-1:0][NumSets-1:0] part_mask;
+  logic [MaxCells-1:0] carriers_next;
   logic [NumSets-1:0] remaining;
   logic [NumSets-1:0] first;
-  logic [SetW-1:0] user_count;
 
   always_comb begin
-    in_plan = '0;
-    for (int unsigned carrier = 0; carrier < NumCells; carrier++) begin
-      in_plan = in_plan | carrier_mask[carrier];
-    end
-    user_count = '0;
     for (int unsigned set = 0; set < NumSets; set++) begin
       set_common[set] = set_sum[plan_cell][set].common;
-      user_count = user_count + SetW'(in_plan[set] && !set_common[set]);
     end
 
     // ahead[set][other]: other is planned before set
@@ -151,18 +151,42 @@ module cal_budget_setup #(
       end
     end
 
+    // A scheduled carrier joins only user-specific sets that its own cell has enabled
+    for (int unsigned carrier = 0; carrier < MaxCells; carrier++) begin
+      for (int unsigned set = 0; set < NumSets; set++) begin
+        if (carrier >= NumCells) begin
+          part_mask_next[carrier][set] = 1'b0;
+        end else if (CellW'(carrier) == plan_cell) begin
+          part_mask_next[carrier][set] = carrier_mask[carrier][set];
+        end else begin
+          part_mask_next[carrier][set] = Cfg.CrossCarrier && carrier_mask[carrier][set]
+              && !set_common[set] && cell_cfg[carrier].configured && cell_cfg[carrier].scheduled
+              && cell_cfg[carrier].sched_cell == plan_cell && set_sum[carrier][set].enable;
+        end
+      end
+      carriers_next[carrier] = part_mask_next[carrier] != '0;
+    end
+
     for (int unsigned set = 0; set < NumSets; set++) begin
       first[set] = remaining[set] && !(|(remaining & ahead[set]));
     end
+
+    part_count = SetW'($countones(part_mask[run_carrier]));
+    user_part_count = SetW'($countones(part_mask[run_carrier] & ~set_common));
   end
 
-  // Fetch sequencer
+  // Fetch sequencer, one carrier after the other
   fetch_state_e fetch_state;
+  logic [CellW-1:0] fetch_carrier;
+  logic [MaxCells-1:0] fetch_left;
   logic [SetW-1:0] fetch_set;
   logic fill_buffer;
   logic [NumCells-1:0] fetch_readers;
   logic [NumBuffers-1:0] buffer_busy;
   logic [NumBuffers-1:0] buffer_ready;
+  logic fetch_dropped;
+  logic carrier_advance;
+  logic [CellW-1:0] next_carrier;
   logic fetch_begin;
   logic req_free;
   logic req_load;
@@ -170,13 +194,16 @@ module cal_budget_setup #(
   logic own_common;
   logic [CoresetW-1:0] own_coreset;
   logic [NumCells-1:0] readers;
-  logic [NumCells-1:0] joined;
 
-  assign fetch_begin = fetch_state == FetchIdle && run && !stop && remaining != '0
+  assign fetch_dropped = stop && fetch_carrier == run_carrier;
+  assign next_carrier = fetch_left[plan_cell] ? plan_cell : lowest_cell(NumCells'(fetch_left));
+  assign carrier_advance = fetch_state == FetchIdle && remaining == '0 && fetch_left != '0;
+  assign fetch_begin = fetch_state == FetchIdle && remaining != '0 && !fetch_dropped
       && !buffer_busy[fill_buffer];
   assign req_free = !row_req_valid || row_req_ready;
   assign req_load = req_free && fetch_state != FetchIdle;
 
+  // Every cell the plan cell schedules with the set enabled counts towards Mmax, joined or not
   always_comb begin
     own_common  = set_sum[plan_cell][fetch_set].common;
     own_coreset = set_sum[plan_cell][fetch_set].coreset;
@@ -184,8 +211,6 @@ module cal_budget_setup #(
       readers[carrier] = Cfg.CrossCarrier && !own_common && CellW'(carrier) != plan_cell
           && cell_cfg[carrier].configured && cell_cfg[carrier].scheduled
           && cell_cfg[carrier].sched_cell == plan_cell && set_sum[carrier][fetch_set].enable;
-      joined[carrier] = carrier_mask[carrier][fetch_set]
-          && (readers[carrier] || CellW'(carrier) == plan_cell);
     end
   end
 
@@ -236,6 +261,9 @@ module cal_budget_setup #(
   end
 
   always_ff @(posedge clk) begin
+    if (carrier_advance) begin
+      fetch_carrier <= next_carrier;
+    end
     if (fetch_begin) begin
       fetch_set <= set_index(first);
     end
@@ -266,24 +294,25 @@ module cal_budget_setup #(
     end
   end
 
-  // Set buffers
+  // Part buffers
   set_buffer_t [NumBuffers-1:0] buffer;
-  logic [NumBuffers-1:0][NumCells-1:0][NumLevels-1:0][MW-1:0] buffer_m;
-  logic [NumBuffers-1:0][NumCells-1:0][MaxVariants-1:0] buffer_vids;
+  logic [NumBuffers-1:0][NumLevels-1:0][MW-1:0] buffer_m;
+  logic [NumBuffers-1:0][MaxVariants-1:0] buffer_vids;
 
   // Row responses, taken exactly RowReadLatency cycles after the handshake
   logic [RowReadLatency-1:0] rsp_pending;
   row_info_t [RowReadLatency-1:0] rsp_info;
   logic capture_valid;
+  // The carrier of a row is spent on the lookup flag before capture
+  /* verilator lint_off UNUSEDSIGNAL */
   row_info_t capture_info;
+  /* verilator lint_on UNUSEDSIGNAL */
   row_rsp_t capture_row;
   logic capture_lookup;
-  logic capture_class;
-  logic capture_same_sizes;
-  logic capture_has_size1;
   row_kind_e rsp_kind;
   logic rsp_buffer;
   logic [CellW-1:0] rsp_carrier;
+  logic rsp_lookup;
   // Only the class and sizes are looked at before capture
   /* verilator lint_off UNUSEDSIGNAL */
   set_row_t rsp_set;
@@ -293,6 +322,15 @@ module cal_budget_setup #(
   assign rsp_buffer = rsp_info[RowReadLatency-1].buffer;
   assign rsp_carrier = rsp_info[RowReadLatency-1].carrier;
   assign rsp_set = set_row_t'(row_rsp);
+  assign rsp_lookup = rsp_kind != RowCoreset && rsp_carrier == buffer[rsp_buffer].carrier;
+
+  // Variant lookup operands, loaded only for the set row of the part's carrier. The class of a
+  // carrier row comes from the buffer, where the set's own row put it two rows earlier.
+  logic lookup_class;
+  logic [DciW-1:0] size0;
+  logic [DciW-1:0] size1;
+  logic same_sizes;
+  logic has_size1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,16 +354,17 @@ module cal_budget_setup #(
     if (rsp_pending[RowReadLatency-1]) begin
       capture_info <= rsp_info[RowReadLatency-1];
       capture_row <= row_rsp;
-      capture_lookup <= rsp_kind != RowCoreset && (buffer[rsp_buffer].joined
-          & (NumCells'(1) << rsp_carrier)) != '0;
-      capture_same_sizes <= rsp_set.dci_size1 == rsp_set.dci_size0;
-      capture_has_size1 <= rsp_set.dci_size1 != '0;
-      // The class of a carrier row is taken from the buffer here, a cycle before the row is used.
-      // The set's own row is captured two rows earlier, because the CORESET row comes between.
+      capture_lookup <= rsp_lookup;
+    end
+    if (rsp_pending[RowReadLatency-1] && rsp_lookup) begin
+      size0 <= rsp_set.dci_size0;
+      size1 <= rsp_set.dci_size1;
+      same_sizes <= rsp_set.dci_size1 == rsp_set.dci_size0;
+      has_size1 <= rsp_set.dci_size1 != '0;
       if (rsp_kind == RowOwnSet) begin
-        capture_class <= rsp_set.scrambling_class;
+        lookup_class <= rsp_set.scrambling_class;
       end else begin
-        capture_class <= buffer[rsp_buffer].scrambling_class;
+        lookup_class <= buffer[rsp_buffer].scrambling_class;
       end
     end
   end
@@ -350,18 +389,21 @@ module cal_budget_setup #(
     end
   end
 
-  // Variant ids, two lookups per set row. New ids are always the next one or two free ids, so we
-  // work in one-hot form and never encode a hit on the way to the context write.
+  // Variant ids, two lookups per part. The hits are compared in the capture cycle and registered,
+  // and the ids are picked a cycle later. The next lookup is always at least two rows behind, so it
+  // sees the map after the pick. New ids are always the next one or two free ids, so we work in
+  // one-hot form and never encode a hit on the way to the context write.
   logic [MaxVariants-1:0] vid_valid;
   logic [VidCountW-1:0] vid_count;
-  logic [MaxVariants-1:0] vid_free;
-  logic [MaxVariants-1:0] vid_free_next;
   logic lookup;
-  logic lookup_class;
-  logic [DciW-1:0] size0;
-  logic [DciW-1:0] size1;
+  logic [MaxVariants-1:0] size0_hit_next;
+  logic [MaxVariants-1:0] size1_hit_next;
+  logic pick;
+  logic pick_buffer;
   logic [MaxVariants-1:0] size0_hit;
   logic [MaxVariants-1:0] size1_hit;
+  logic [MaxVariants-1:0] vid_free;
+  logic [MaxVariants-1:0] vid_free_next;
   logic new0;
   logic new1;
   logic [MaxVariants-1:0] size0_vid;
@@ -376,26 +418,24 @@ module cal_budget_setup #(
   logic [MaxOccasions-1:0][CoresetW-1:0] plan_occ_coreset;
   logic [MaxOccasions-1:0][SymW-1:0] plan_occ_symbol;
 
+  assign lookup = capture_valid && capture_lookup;
+
   always_comb begin
-    lookup = capture_valid && capture_lookup;
-    lookup_class = capture_class;
-    size0 = capture_set.dci_size0;
-    size1 = capture_set.dci_size1;
     for (int unsigned variant = 0; variant < MaxVariants; variant++) begin
-      size0_hit[variant] = vid_valid[variant] && plan_vid_class[variant] == lookup_class
+      size0_hit_next[variant] = vid_valid[variant] && plan_vid_class[variant] == lookup_class
           && plan_vid_size[variant] == size0;
-      size1_hit[variant] = vid_valid[variant] && plan_vid_class[variant] == lookup_class
+      size1_hit_next[variant] = vid_valid[variant] && plan_vid_class[variant] == lookup_class
           && plan_vid_size[variant] == size1;
     end
     vid_free = MaxVariants'(1) << vid_count;
     vid_free_next = vid_free << 1;
 
     new0 = size0_hit == '0;
-    new1 = capture_has_size1 && !capture_same_sizes && size1_hit == '0;
+    new1 = has_size1 && !same_sizes && size1_hit == '0;
     size0_vid = new0 ? vid_free : size0_hit;
-    if (!capture_has_size1) begin
+    if (!has_size1) begin
       size1_vid = '0;
-    end else if (capture_same_sizes) begin
+    end else if (same_sizes) begin
       size1_vid = size0_vid;
     end else if (!new1) begin
       size1_vid = size1_hit;
@@ -411,25 +451,59 @@ module cal_budget_setup #(
     first_size   = new0 ? size0 : size1;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick <= 1'b0;
+    end else begin
+      pick <= lookup;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup) begin
+      size0_hit <= size0_hit_next;
+      size1_hit <= size1_hit_next;
+      pick_buffer <= capture_info.buffer;
+    end
+  end
+
+  // A buffer is ready two cycles after its last row, once its variant ids are picked
+  logic [1:0] fill_done;
+  logic [1:0] fill_done_buffer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_done <= '0;
+    end else begin
+      fill_done <= {fill_done[0], capture_valid && capture_info.last};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fill_done_buffer <= {fill_done_buffer[0], capture_info.buffer};
+  end
+
   // Descriptor emission
   logic emit_buffer;
   logic emit_active;
   logic [SymW-1:0] cur_symbol;
   logic [SymbolBits-1:0] rest_symbols;
-  logic [CellW-1:0] cur_carrier;
-  logic [NumCells-1:0] rest_carriers;
+  logic emit_ready;
   logic emit_begin;
+  logic emit_skip;
   logic emit_load;
   logic last_desc;
-  // The class is spent on the variant ids before the set is emitted
+  // The class is spent on the variant ids before the part is emitted
   /* verilator lint_off UNUSEDSIGNAL */
   set_buffer_t emit_set;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign emit_set   = buffer[emit_buffer];
-  assign emit_begin = !emit_active && buffer_ready[emit_buffer] && run && !stop;
+  assign emit_ready = !emit_active && buffer_ready[emit_buffer] && emit_set.carrier == run_carrier;
+  assign emit_begin = emit_ready && run && !stop;
+  assign emit_skip  = emit_ready && stop;
   assign emit_load  = emit_active && (!desc_valid || desc_ready);
-  assign last_desc  = rest_carriers == '0 && rest_symbols == '0;
+  assign last_desc  = rest_symbols == '0;
 
   // Occasion ids
   logic [MaxOccasions-1:0] occ_valid;
@@ -455,9 +529,10 @@ module cal_budget_setup #(
       carrier_mask <= '0;
       ordering <= 1'b0;
       ahead <= '0;
+      part_mask <= '0;
+      plan_carriers <= '0;
+      fetch_left <= '0;
       remaining <= '0;
-      plan_sets <= '0;
-      plan_user_sets <= '0;
       buffer_busy <= '0;
       buffer_ready <= '0;
       emit_buffer <= 1'b0;
@@ -470,9 +545,8 @@ module cal_budget_setup #(
     end else begin
       ordering <= start;
       if (start) begin
-        for (int unsigned carrier = 0; carrier < NumCells; carrier++) begin
-          carrier_mask[carrier] <= plan.carrier_mask[carrier];
-        end
+        carrier_mask <= plan.carrier_mask;
+        fetch_left <= '0;
         remaining <= '0;
         buffer_busy <= '0;
         buffer_ready <= '0;
@@ -484,20 +558,27 @@ module cal_budget_setup #(
       end
       if (ordering) begin
         ahead <= ahead_next;
-        remaining <= in_plan;
-        plan_sets <= SetW'($countones(in_plan));
-        plan_user_sets <= user_count;
+        part_mask <= part_mask_next;
+        plan_carriers <= carriers_next;
+        fetch_left <= carriers_next;
       end
 
-      if (fetch_begin) begin
+      if (carrier_advance) begin
+        remaining <= part_mask[next_carrier];
+        fetch_left[next_carrier] <= 1'b0;
+      end else if (fetch_dropped) begin
+        remaining <= '0;
+      end else if (fetch_begin) begin
         remaining <= remaining & ~first;
+      end
+      if (fetch_begin) begin
         buffer_busy[fill_buffer] <= 1'b1;
       end
-      if (capture_valid && capture_info.last) begin
-        buffer_ready[capture_info.buffer] <= 1'b1;
+      if (fill_done[1]) begin
+        buffer_ready[fill_done_buffer[1]] <= 1'b1;
       end
 
-      if (lookup) begin
+      if (pick) begin
         vid_count <= vid_count + VidCountW'(new0) + VidCountW'(new1);
         vid_valid <= vid_valid | alloc_first | alloc_second;
       end
@@ -512,10 +593,12 @@ module cal_budget_setup #(
         end
         if (last_desc) begin
           emit_active <= 1'b0;
-          buffer_busy[emit_buffer] <= 1'b0;
-          buffer_ready[emit_buffer] <= 1'b0;
-          emit_buffer <= !emit_buffer;
         end
+      end
+      if ((emit_load && last_desc) || emit_skip) begin
+        buffer_busy[emit_buffer] <= 1'b0;
+        buffer_ready[emit_buffer] <= 1'b0;
+        emit_buffer <= !emit_buffer;
       end
 
       if (emit_load) begin
@@ -528,11 +611,13 @@ module cal_budget_setup #(
 
   // Buffer payloads, qualified by buffer_ready
   always_ff @(posedge clk) begin
+    if (fetch_begin) begin
+      buffer[fill_buffer].carrier <= fetch_carrier;
+    end
     if (req_load && fetch_state == FetchOwnSet) begin
       buffer[fill_buffer].set <= fetch_set;
       buffer[fill_buffer].common <= own_common;
       buffer[fill_buffer].coreset <= own_coreset;
-      buffer[fill_buffer].joined <= joined;
     end
     if (capture_valid) begin
       case (capture_info.kind)
@@ -540,7 +625,6 @@ module cal_budget_setup #(
           buffer[capture_info.buffer].symbols <= capture_set.symbols;
           buffer[capture_info.buffer].scrambling_class <= capture_set.scrambling_class;
           buffer[capture_info.buffer].m_max <= capture_set.m;
-          buffer_m[capture_info.buffer][capture_info.carrier] <= capture_set.m;
         end
         RowCoreset: begin
           buffer[capture_info.buffer].n_cce <= capture_coreset.n_cce;
@@ -548,47 +632,40 @@ module cal_budget_setup #(
         end
         default: begin
           buffer[capture_info.buffer].m_max <= capture_m_max;
-          buffer_m[capture_info.buffer][capture_info.carrier] <= capture_set.m;
         end
       endcase
     end
     if (lookup) begin
-      buffer_vids[capture_info.buffer][capture_info.carrier] <= lookup_vids;
+      buffer_m[capture_info.buffer] <= capture_set.m;
+    end
+    if (pick) begin
+      buffer_vids[pick_buffer] <= lookup_vids;
     end
   end
 
-  // Emission walk: first symbols ascending, carriers ascending within a symbol
+  // Emission walk, first symbols ascending
   always_ff @(posedge clk) begin
     if (emit_begin) begin
       emit_coreset <= emit_set.coreset;
       cur_symbol <= lowest_symbol(emit_set.symbols);
       rest_symbols <= emit_set.symbols & (emit_set.symbols - 1'b1);
-      cur_carrier <= lowest_cell(emit_set.joined);
-      rest_carriers <= emit_set.joined & (emit_set.joined - 1'b1);
-    end else if (emit_load) begin
-      if (rest_carriers != '0) begin
-        cur_carrier   <= lowest_cell(rest_carriers);
-        rest_carriers <= rest_carriers & (rest_carriers - 1'b1);
-      end else if (rest_symbols != '0) begin
-        cur_symbol <= lowest_symbol(rest_symbols);
-        rest_symbols <= rest_symbols & (rest_symbols - 1'b1);
-        cur_carrier <= lowest_cell(emit_set.joined);
-        rest_carriers <= emit_set.joined & (emit_set.joined - 1'b1);
-      end
+    end else if (emit_load && rest_symbols != '0) begin
+      cur_symbol <= lowest_symbol(rest_symbols);
+      rest_symbols <= rest_symbols & (rest_symbols - 1'b1);
     end
     if (emit_load) begin
       desc.tag <= plan_tag;
       desc.cell_index <= plan_cell;
-      desc.carrier <= cur_carrier;
+      desc.carrier <= emit_set.carrier;
       desc.set <= emit_set.set;
       desc.common <= emit_set.common;
       desc.coreset <= emit_coreset;
       desc.occasion <= occ_id;
       desc.n_cce <= emit_set.n_cce;
-      desc.n_ci <= emit_set.common ? '0 : cell_cfg[cur_carrier].n_ci;
-      desc.m <= buffer_m[emit_buffer][cur_carrier];
+      desc.n_ci <= emit_set.common ? '0 : cell_cfg[emit_set.carrier].n_ci;
+      desc.m <= buffer_m[emit_buffer];
       desc.m_max <= emit_set.m_max;
-      desc.vids <= buffer_vids[emit_buffer][cur_carrier];
+      desc.vids <= buffer_vids[emit_buffer];
       desc.set_last <= last_desc;
     end
   end
@@ -602,11 +679,11 @@ module cal_budget_setup #(
       end
     end
     for (int unsigned variant = 0; variant < MaxVariants; variant++) begin
-      if (lookup && alloc_first[variant]) begin
+      if (pick && alloc_first[variant]) begin
         plan_vid_class[variant] <= lookup_class;
         plan_vid_size[variant]  <= first_size;
       end
-      if (lookup && alloc_second[variant]) begin
+      if (pick && alloc_second[variant]) begin
         plan_vid_class[variant] <= lookup_class;
         plan_vid_size[variant]  <= size1;
       end
@@ -632,8 +709,8 @@ module cal_budget_setup #(
       vid_write_second <= '0;
     end else begin
       occ_write <= (emit_load && occ_new) ? occ_free : '0;
-      vid_write_first <= lookup ? alloc_first : '0;
-      vid_write_second <= lookup ? alloc_second : '0;
+      vid_write_first <= pick ? alloc_first : '0;
+      vid_write_second <= pick ? alloc_second : '0;
     end
   end
 
@@ -643,7 +720,7 @@ module cal_budget_setup #(
       occ_write_symbol <= cur_symbol;
       occ_write_scrambling_id <= emit_set.scrambling_id;
     end
-    if (lookup) begin
+    if (pick) begin
       vid_write_class <= lookup_class;
       vid_write_first_size <= first_size;
       vid_write_second_size <= size1;
@@ -681,8 +758,12 @@ module cal_budget_setup #(
 
   assign set_started = emit_begin;
   assign started_set = emit_set.set;
-  assign busy = ordering || fetch_state != FetchIdle || row_req_valid || rsp_pending != '0
-      || capture_valid || emit_active || desc_valid || occ_write != '0 || vid_write_first != '0;
+  assign held = (buffer_busy[0] && buffer[0].carrier == run_carrier)
+      || (buffer_busy[1] && buffer[1].carrier == run_carrier);
+  assign busy = ordering || fetch_state != FetchIdle || fetch_left != '0 || remaining != '0
+      || row_req_valid || rsp_pending != '0 || capture_valid || pick || fill_done != '0
+      || buffer_busy != '0 || emit_active || desc_valid || occ_write != '0
+      || vid_write_first != '0;
 
 `ifndef SYNTHESIS
   // Output handshakes
@@ -704,15 +785,38 @@ module cal_budget_setup #(
   // A new plan finds the setup drained
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
 
-  // Every set sends at least one descriptor
+  // Every part sends at least one descriptor, and only parts of the running carrier go out
   assert property (@(posedge clk) disable iff (!rst_n)
-                   emit_begin |-> emit_set.joined != '0 && emit_set.symbols != '0);
+                   emit_begin |-> emit_set.symbols != '0 && part_mask[run_carrier][emit_set.set]);
 
-  // The id maps never run out
+  // The id maps never run out, and a lookup never meets the pick of the one before
   assert property (@(posedge clk) disable iff (!rst_n)
-                   lookup |-> 32'(vid_count) + 32'(new0) + 32'(new1) <= MaxVariants);
-  assert property (@(posedge clk) disable iff (!rst_n) lookup |-> $onehot0(size0_hit));
-  assert property (@(posedge clk) disable iff (!rst_n) lookup |-> $onehot0(size1_hit));
+                   pick |-> 32'(vid_count) + 32'(new0) + 32'(new1) <= MaxVariants);
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> $onehot0(size0_hit));
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> $onehot0(size1_hit));
+  assert property (@(posedge clk) disable iff (!rst_n) !(lookup && pick));
+
+  // Each part looks up exactly once, before its buffer is ready
+  logic [NumBuffers-1:0] capture_lookup_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_lookup_seen <= '0;
+    end else begin
+      if (fetch_begin) begin
+        capture_lookup_seen[fill_buffer] <= 1'b0;
+      end
+      if (lookup) begin
+        capture_lookup_seen[capture_info.buffer] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lookup |-> !capture_lookup_seen[capture_info.buffer]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   capture_valid && capture_info.last |-> lookup
+                   || capture_lookup_seen[capture_info.buffer]);
   assert property (@(posedge clk) disable iff (!rst_n)
                    emit_load && occ_new |-> 32'(occ_count) < MaxOccasions);
 

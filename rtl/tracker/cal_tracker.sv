@@ -1,29 +1,33 @@
-// Occupancy tracker: CCE bitmaps and node table of the running plan
+// Occupancy tracker: CCE bitmaps and node table of the running plan and of its current carrier
 //
-// Each candidate reads its node word and its 16-bit chunk of the occasion bitmap, works out which
-// variants and CCEs are new, and at the decision stage either commits them and emits an entry or,
-// for a user-specific candidate that would break a limit, squashes. Once in, an operation never
-// stalls, so we forward every write still in flight to the younger operations. Rollback undos take
-// the same path and clear bits instead of setting them.
+// Each candidate reads its node word and its 16-bit chunk of the occasion bitmap, in the plan's
+// global view and in the carrier's local view, and works out which variants and CCEs are new to
+// each. The local counts are judged against the carrier's limits, and at the decision stage the
+// candidate either commits to both views and emits an entry with what is new to the plan or, for a
+// user-specific candidate that would break a limit, squashes. Once in, an operation never stalls,
+// so we forward every write still in flight to the younger operations. Rollback undos take the
+// same path and clear bits in the global view only.
 module cal_tracker #(
     parameter cal_pkg::cal_cfg_t Cfg = cal_pkg::CfgFlagship
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              cand_valid,
-    output logic              cand_ready,
-    input  cal_pkg::cand_t    cand,
-    input  logic              plan_start,
-    input  cal_pkg::limits_t  limits,
-    input  logic              undo_valid,
-    output logic              undo_ready,
-    input  cal_pkg::undo_t    undo,
-    input  logic              room,
-    output logic              entry_valid,
-    output cal_pkg::entry_t   entry,
-    output logic              set_end_valid,
-    output cal_pkg::set_end_t set_end,
-    output logic              idle
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          cand_valid,
+    output logic                                          cand_ready,
+    input  cal_pkg::cand_t                                cand,
+    input  logic                                          plan_start,
+    input  logic                                          carrier_start,
+    input  cal_pkg::carrier_start_t                       carrier_info,
+    input  cal_pkg::cell_cfg_t      [cal_pkg::MaxCells-1:0] cell_cfg,
+    input  logic                                          undo_valid,
+    output logic                                          undo_ready,
+    input  cal_pkg::undo_t                                undo,
+    input  logic                                          room,
+    output logic                                          entry_valid,
+    output cal_pkg::entry_t                               entry,
+    output logic                                          set_end_valid,
+    output cal_pkg::set_end_t                             set_end,
+    output logic                                          idle
 );
 
   import cal_pkg::*;
@@ -93,7 +97,8 @@ module cal_tracker #(
   } op_kind_e;
 
   // One operation in flight. chunk_bits is the CCE range mask of a candidate until its new CCEs
-  // are known, and the bits to set or clear in the bitmap chunk after that.
+  // are known, and the bits to set or clear in the global bitmap chunk after that. local_vids and
+  // local_bits are the same for the carrier's local view.
   typedef struct packed {
     op_kind_e               kind;
     logic [TagW-1:0]        tag;
@@ -104,13 +109,15 @@ module cal_tracker #(
     logic [LevelW-1:0]      level;
     logic [CceW-1:0]        start;
     logic [MaxVariants-1:0] vids;
+    logic [MaxVariants-1:0] local_vids;
     logic [NodeAddrW-1:0]   addr;
     logic [LaneW-1:0]       lane;
     logic [ChunkW-1:0]      chunk;
     logic [ChunkBits-1:0]   chunk_bits;
+    logic [ChunkBits-1:0]   local_bits;
   } op_t;
 
-  // Plan state
+  // Global view, and the carrier's totals, limits and squash
   logic [MaxOccasions-1:0][Chunks-1:0][ChunkBits-1:0] bitmap;
   logic [NodeWords-1:0] node_valid;
   logic [CandCntW-1:0] cand_total;
@@ -145,6 +152,9 @@ module cal_tracker #(
   logic [CountW-1:0] d_new_cces;
   logic [ChunkBits-1:0] d_cce_delta;
   logic d_new_vids;
+  logic d_fits_alone;
+  logic d_fits_after;
+  logic e_accept;
   logic e_wrote;
   logic [WordW-1:0] e_word;
 
@@ -174,6 +184,8 @@ module cal_tracker #(
     end else begin
       op.chunk_bits = level_mask(op.level) << start[ChunkLowW-1:0];
     end
+    op.local_vids = op.vids;
+    op.local_bits = op.chunk_bits;
     return op;
   endfunction
 
@@ -201,8 +213,9 @@ module cal_tracker #(
     in_op = take_undo ? undo_op : cand_op;
   end
 
-  // Stage A: node table read and hazard compares
+  // Stage A: node table reads and hazard compares
   logic a_node_op;
+  logic a_cand_op;
   logic b_node_op;
   logic c_node_op;
   logic d_node_op;
@@ -214,6 +227,7 @@ module cal_tracker #(
   logic [WordW-1:0] node_rdata;
 
   assign a_node_op = a_valid && a_op.kind != OpSetEnd;
+  assign a_cand_op = a_valid && a_op.kind == OpCand;
   assign b_node_op = b_valid && b_op.kind != OpSetEnd;
   assign c_node_op = c_valid && c_op.kind != OpSetEnd;
   assign d_node_op = d_valid && d_op.kind != OpSetEnd;
@@ -223,9 +237,9 @@ module cal_tracker #(
   assign a_hits_d_node = a_node_op && d_node_op && a_op.addr == d_op.addr;
 
   // Bitmap bits only need forwarding between candidates, because an undo is given its delta
-  assign a_hits_b_map = a_valid && a_op.kind == OpCand && b_valid && b_op.kind == OpCand
+  assign a_hits_b_map = a_cand_op && b_valid && b_op.kind == OpCand
       && a_op.occasion == b_op.occasion && a_op.chunk == b_op.chunk;
-  assign a_hits_c_map = a_valid && a_op.kind == OpCand && c_valid && c_op.kind == OpCand
+  assign a_hits_c_map = a_cand_op && c_valid && c_op.kind == OpCand
       && a_op.occasion == c_op.occasion && a_op.chunk == c_op.chunk;
 
   // Stage B: merge the node word and the bitmap chunk with the writes still in flight
@@ -233,6 +247,8 @@ module cal_tracker #(
   logic [MaxVariants-1:0] b_node_bits;
   logic [WordW-1:0] b_lane_vids;
   logic [ChunkBits-1:0] b_chunk_seen;
+  logic [MaxVariants-1:0] b_local_node_bits;
+  logic [ChunkBits-1:0] b_local_chunk_seen;
   op_t b_next_op;
   logic [WordW-1:0] b_next_word;
 
@@ -267,14 +283,35 @@ module cal_tracker #(
       b_next_word = b_word_seen | b_lane_vids;
       b_next_op.vids = b_op.vids & ~b_node_bits;
       b_next_op.chunk_bits = b_op.chunk_bits & ~b_chunk_seen;
+      b_next_op.local_vids = b_op.vids & ~b_local_node_bits;
+      b_next_op.local_bits = b_op.local_bits & ~b_local_chunk_seen;
     end
   end
 
-  // Stage D: decision
+  // Stage C: new counts for the carrier, compared with the rooms as they are and as they will be
+  // after the candidate in stage D
+  logic [CountW-1:0] c_new_cands;
+  logic [CountW-1:0] c_new_cces;
+  logic [CountW:0] c_cands_after;
+  logic [CountW:0] c_cces_after;
+  logic c_fits_alone;
+  logic c_fits_after;
+
+  assign c_new_cands = popcount16(c_op.local_vids);
+  assign c_new_cces = popcount16(c_op.local_bits);
+  assign c_cands_after = (CountW + 1)'(c_new_cands) + (CountW + 1)'(d_new_cands);
+  assign c_cces_after = (CountW + 1)'(c_new_cces) + (CountW + 1)'(d_new_cces);
+  assign c_fits_alone = !cand_room[CandRoomW-1]
+      && cand_room[CandRoomW-2:0] >= (CandRoomW - 1)'(c_new_cands)
+      && !cce_room[CceRoomW-1] && cce_room[CceRoomW-2:0] >= (CceRoomW - 1)'(c_new_cces);
+  assign c_fits_after = !cand_room[CandRoomW-1]
+      && cand_room[CandRoomW-2:0] >= (CandRoomW - 1)'(c_cands_after)
+      && !cce_room[CceRoomW-1] && cce_room[CceRoomW-2:0] >= (CceRoomW - 1)'(c_cces_after);
+
+  // Stage D: decision, picked with the registered accept of the candidate ahead
   logic d_cand;
   logic d_undo;
-  logic cand_fits;
-  logic cce_fits;
+  logic d_fits;
   logic d_accept;
   logic d_squash;
   logic node_write;
@@ -282,30 +319,133 @@ module cal_tracker #(
   logic map_clear;
   logic over_limit;
 
-
-  assign cand_fits = !cand_room[CandRoomW-1]
-      && cand_room[CandRoomW-2:0] >= (CandRoomW - 1)'(d_new_cands);
-  assign cce_fits = !cce_room[CceRoomW-1] && cce_room[CceRoomW-2:0] >= (CceRoomW - 1)'(d_new_cces);
-
-  assign d_accept = d_cand && (d_op.common || (!squash && cand_fits && cce_fits));
+  assign d_fits = e_accept ? d_fits_after : d_fits_alone;
+  assign d_accept = d_cand && (d_op.common || (!squash && d_fits));
   assign d_squash = d_cand && !d_op.common && !d_accept;
   assign node_write = (d_accept && d_new_vids) || d_undo;
   assign map_set = d_accept;
   assign map_clear = d_undo;
   assign over_limit = cand_room[CandRoomW-1] || cce_room[CceRoomW-1];
 
+  // Reset gates the table ports as well as clearing the stage flops. A reset that is low from
+  // power-up gives no falling edge, so in simulation the flops keep their start values until the
+  // first clock edge, and the RAM would see whatever enable and address they hold.
   cal_ram_1r1w #(
       .Depth(NodeWords),
       .Width(WordW)
   ) u_nodes (
       .clk         (clk),
-      .read_enable (a_node_op),
+      .read_enable (a_node_op && rst_n),
       .read_addr   (a_op.addr),
       .rdata       (node_rdata),
-      .write_enable(node_write),
+      .write_enable(node_write && rst_n),
       .write_addr  (d_op.addr),
       .wdata       (d_word)
   );
+
+  // Carrier-local view. Without cross-carrier scheduling every plan has one carrier and the global
+  // view is cleared at each carrier start, so the local view is the global one.
+  if (Cfg.CrossCarrier) begin : g_local
+    logic [MaxOccasions-1:0][Chunks-1:0][ChunkBits-1:0] local_bitmap;
+    logic [NodeWords-1:0] local_valid;
+    logic [WordW-1:0] local_rdata;
+    logic b_local_valid;
+    logic [WordW-1:0] b_local_seen;
+    logic [WordW-1:0] b_local_next_word;
+    logic [WordW-1:0] c_local_word;
+    logic [WordW-1:0] d_local_word;
+    logic d_local_new_vids;
+    logic local_node_write;
+    logic [WordW-1:0] e_local_word;
+    logic e_local_wrote;
+
+    assign local_node_write = d_accept && d_local_new_vids;
+
+    cal_ram_1r1w #(
+        .Depth(NodeWords),
+        .Width(WordW)
+    ) u_local_nodes (
+        .clk         (clk),
+        .read_enable (a_cand_op && rst_n),
+        .read_addr   (a_op.addr),
+        .rdata       (local_rdata),
+        .write_enable(local_node_write && rst_n),
+        .write_addr  (d_op.addr),
+        .wdata       (d_local_word)
+    );
+
+    always_comb begin
+      if (b_node_from_c) begin
+        b_local_seen = c_local_word;
+      end else if (b_node_from_d) begin
+        b_local_seen = d_local_word;
+      end else if (b_node_from_e && e_local_wrote) begin
+        b_local_seen = e_local_word;
+      end else if (b_local_valid) begin
+        b_local_seen = local_rdata;
+      end else begin
+        b_local_seen = '0;
+      end
+
+      b_local_node_bits = b_local_seen[b_op.lane*MaxVariants+:MaxVariants];
+      b_local_next_word = b_local_seen | b_lane_vids;
+
+      b_local_chunk_seen = local_bitmap[b_op.occasion][b_op.chunk];
+      if (b_map_from_c) begin
+        b_local_chunk_seen = b_local_chunk_seen | c_op.local_bits;
+      end
+      if (b_map_from_d) begin
+        b_local_chunk_seen = b_local_chunk_seen | d_op.local_bits;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        b_local_valid <= 1'b0;
+        e_local_wrote <= 1'b0;
+      end else begin
+        b_local_valid <= a_cand_op && local_valid[a_op.addr];
+        e_local_wrote <= local_node_write;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (b_valid) begin
+        c_local_word <= b_local_next_word;
+      end
+      if (c_valid) begin
+        d_local_word <= c_local_word;
+        d_local_new_vids <= c_op.local_vids != '0;
+      end
+      if (local_node_write) begin
+        e_local_word <= d_local_word;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        local_bitmap <= '0;
+        local_valid <= '0;
+      end else if (carrier_start) begin
+        local_bitmap <= '0;
+        local_valid <= '0;
+      end else begin
+        for (int unsigned occasion = 0; occasion < MaxOccasions; occasion++) begin
+          for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
+            if (map_set && 32'(d_op.occasion) == occasion && 32'(d_op.chunk) == chunk) begin
+              local_bitmap[occasion][chunk] <= local_bitmap[occasion][chunk] | d_op.local_bits;
+            end
+          end
+        end
+        if (local_node_write) begin
+          local_valid[d_op.addr] <= 1'b1;
+        end
+      end
+    end
+  end else begin : g_global_only
+    assign b_local_node_bits = b_node_bits;
+    assign b_local_chunk_seen = b_chunk_seen;
+  end
 
   // Stage valids and hazard flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -322,6 +462,7 @@ module cal_tracker #(
       b_node_from_e <= 1'b0;
       b_map_from_c <= 1'b0;
       b_map_from_d <= 1'b0;
+      e_accept <= 1'b0;
       e_wrote <= 1'b0;
     end else begin
       a_valid <= take_cand || take_undo;
@@ -336,6 +477,7 @@ module cal_tracker #(
       b_node_from_e <= a_hits_d_node;
       b_map_from_c <= a_hits_b_map;
       b_map_from_d <= a_hits_c_map;
+      e_accept <= d_accept;
       e_wrote <= node_write;
     end
   end
@@ -355,8 +497,10 @@ module cal_tracker #(
     if (c_valid) begin
       d_op <= c_op;
       d_word <= c_word;
-      d_new_cands <= popcount16(c_op.vids);
-      d_new_cces <= popcount16(c_op.chunk_bits);
+      d_new_cands <= c_new_cands;
+      d_new_cces <= c_new_cces;
+      d_fits_alone <= c_fits_alone;
+      d_fits_after <= c_fits_after;
       d_cce_delta <= c_op.chunk_bits >> c_op.start[ChunkLowW-1:0];
       d_new_vids <= c_op.vids != '0;
     end
@@ -365,7 +509,15 @@ module cal_tracker #(
     end
   end
 
-  // Totals, limits and squash
+  // Totals, limits and squash of the carrier. A rollback leaves them alone, because it always ends
+  // the carrier.
+  // Only the limits are loaded, and the scheduling fields are checked below
+  /* verilator lint_off UNUSEDSIGNAL */
+  cell_cfg_t start_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign start_cfg = cell_cfg[carrier_info.carrier];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_total <= '0;
@@ -375,13 +527,13 @@ module cal_tracker #(
       cand_limit <= '0;
       cce_limit <= '0;
       squash <= 1'b0;
-    end else if (plan_start) begin
+    end else if (carrier_start) begin
       cand_total <= '0;
       cce_total <= '0;
-      cand_room <= CandRoomW'(limits.cand_limit);
-      cce_room <= CceRoomW'(limits.cce_limit);
-      cand_limit <= limits.cand_limit;
-      cce_limit <= limits.cce_limit;
+      cand_room <= CandRoomW'(start_cfg.cand_limit);
+      cce_room <= CceRoomW'(start_cfg.cce_limit);
+      cand_limit <= start_cfg.cand_limit;
+      cce_limit <= start_cfg.cce_limit;
       squash <= 1'b0;
     end else begin
       if (d_accept) begin
@@ -389,11 +541,6 @@ module cal_tracker #(
         cce_total  <= cce_total + CceCntW'(d_new_cces);
         cand_room  <= cand_room - CandRoomW'(d_new_cands);
         cce_room   <= cce_room - CceRoomW'(d_new_cces);
-      end else if (d_undo) begin
-        cand_total <= cand_total - CandCntW'(d_new_cands);
-        cce_total  <= cce_total - CceCntW'(d_new_cces);
-        cand_room  <= cand_room + CandRoomW'(d_new_cands);
-        cce_room   <= cce_room + CceRoomW'(d_new_cces);
       end
       if (d_squash) begin
         squash <= 1'b1;
@@ -401,7 +548,7 @@ module cal_tracker #(
     end
   end
 
-  // Bitmaps and word valids
+  // Global bitmaps and word valids
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bitmap <= '0;
@@ -455,7 +602,7 @@ module cal_tracker #(
       set_end.tag <= d_op.tag;
       set_end.set <= d_op.set;
       set_end.common <= d_op.common;
-      set_end.overflow <= squash || (!d_op.common && over_limit);
+      set_end.overflow <= squash || over_limit;
       set_end.cand_total <= cand_total;
       set_end.cce_total <= cce_total;
     end
@@ -473,7 +620,7 @@ module cal_tracker #(
                    cand_valid && !cand.set_end |-> 32'(cand.start) < Cces
                    && (cand.start & ((CceW'(1) << cand.level) - 1'b1)) == '0);
 
-  // Plan start and undo only on a drained pipeline
+  // Plan and carrier starts and undos only on a drained pipeline
   logic cands_in_flight;
   logic [ChunkBits-1:0] undo_excess;
 
@@ -482,11 +629,17 @@ module cal_tracker #(
   assign undo_excess = undo.cce_delta & ~level_mask(undo.level);
 
   assert property (@(posedge clk) disable iff (!rst_n) plan_start |-> idle && !cand_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) carrier_start |-> idle && !cand_valid);
   assert property (@(posedge clk) disable iff (!rst_n) !(cand_valid && undo_valid));
   assert property (@(posedge clk) disable iff (!rst_n) undo_valid |-> !cands_in_flight);
   assert property (@(posedge clk) disable iff (!rst_n) undo_valid |-> undo_excess == '0);
 
-  // An undo clears only bits that are set, and totals never go below zero
+  // A scheduled carrier belongs to the plan's scheduling cell
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   carrier_start && carrier_info.carrier != carrier_info.cell_index |->
+                   start_cfg.scheduled && start_cfg.sched_cell == carrier_info.cell_index);
+
+  // An undo clears only bits that are set
   logic [ChunkBits-1:0] d_chunk_now;
 
   assign d_chunk_now = bitmap[d_op.occasion][d_op.chunk];
@@ -495,9 +648,20 @@ module cal_tracker #(
                    b_valid && b_op.kind == OpUndo |-> (b_node_bits & b_op.vids) == b_op.vids);
   assert property (@(posedge clk) disable iff (!rst_n)
                    d_undo |-> (d_chunk_now & d_op.chunk_bits) == d_op.chunk_bits);
+
+  // What is new for the plan is new for the carrier
   assert property (@(posedge clk) disable iff (!rst_n)
-                   d_undo |-> cand_total >= CandCntW'(d_new_cands)
-                   && cce_total >= CceCntW'(d_new_cces));
+                   d_cand |-> (d_op.vids & ~d_op.local_vids) == '0
+                   && (d_op.chunk_bits & ~d_op.local_bits) == '0);
+
+  // The picked answer is the one a direct compare gives
+  logic direct_fits;
+
+  assign direct_fits = !cand_room[CandRoomW-1]
+      && cand_room[CandRoomW-2:0] >= (CandRoomW - 1)'(d_new_cands)
+      && !cce_room[CceRoomW-1] && cce_room[CceRoomW-2:0] >= (CceRoomW - 1)'(d_new_cces);
+
+  assert property (@(posedge clk) disable iff (!rst_n) d_cand && !squash |-> d_fits == direct_fits);
 
   // A user-specific write keeps both totals within the limits
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -512,6 +676,31 @@ module cal_tracker #(
   // Entries carry new variants, and outputs leave one at a time
   assert property (@(posedge clk) disable iff (!rst_n) entry_valid |-> entry.vids != '0);
   assert property (@(posedge clk) disable iff (!rst_n) !(entry_valid && set_end_valid));
+
+  // Test plan cover points
+  logic part_squashed;
+  logic carrier_parts_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_squashed <= 1'b0;
+      carrier_parts_seen <= 1'b0;
+    end else if (carrier_start) begin
+      part_squashed <= 1'b0;
+      carrier_parts_seen <= 1'b0;
+    end else if (d_valid && d_op.kind == OpSetEnd) begin
+      part_squashed <= squash;
+      carrier_parts_seen <= 1'b1;
+    end
+  end
+
+  cov_exact_limit: cover property (@(posedge clk) disable iff (!rst_n)
+      set_end_valid && !set_end.common && !set_end.overflow
+      && (set_end.cand_total == CandCntW'(cand_limit) || set_end.cce_total == cce_limit));
+  cov_squash_behind_overflow: cover property (@(posedge clk) disable iff (!rst_n)
+      d_valid && d_op.kind == OpSetEnd && !d_op.common && part_squashed);
+  cov_identical_sets: cover property (@(posedge clk) disable iff (!rst_n)
+      d_accept && carrier_parts_seen && d_op.local_vids == '0 && d_op.local_bits == '0);
 `endif
 
 endmodule

@@ -63,6 +63,7 @@ package cal_regs_pkg;
   localparam logic [15:0] CellState = 16'h0040;
   localparam logic [15:0] CellEvents = 16'h0044;
   localparam logic [15:0] CellLastPlan = 16'h0048;
+  localparam logic [15:0] CellLastPlanSlot = 16'h004C;
 
   // Cell event bits
   localparam int unsigned EventCommonOverflow = 0;

@@ -4,7 +4,7 @@
 // four a beat, and in the cycle its last beat goes it hands one job to each lane that has room
 // and a free id, the lane with fewer outstanding jobs first. Each lane holds its newest job back
 // until the plan's next job or its plan-end entry decides tlast, and a plan completes once every
-// stream it used has accepted its last beat.
+// stream it used has accepted its last beat, independently of older plans.
 module cal_emitter #(
     parameter cal_pkg::cal_cfg_t Cfg = cal_pkg::CfgFlagship,
     localparam int unsigned NumLanes = Cfg.NumLanes,
@@ -17,6 +17,7 @@ module cal_emitter #(
     input  cal_pkg::entry_t                                               pend,
     input  cal_pkg::ctx_t        [cal_pkg::NumContexts-1:0]               ctx,
     input  logic                 [     cal_pkg::EpochW-1:0]               epoch,
+    input  logic                 [     cal_pkg::StampW-1:0]               now,
     output logic                 [            NumLanes-1:0]               job_tvalid,
     input  logic                 [            NumLanes-1:0]               job_tready,
     output logic                 [            NumLanes-1:0][JobWidth-1:0] job_tdata,
@@ -60,8 +61,12 @@ module cal_emitter #(
 
   typedef struct packed {
     logic [TagW-1:0]       tag;
+    logic [PlanSeqW-1:0]   seq;
     logic [NumStreams-1:0] need;
-  } plan_close_t;
+    logic                  complete;
+    logic                  reported;
+    logic [StampW-1:0]     finish;
+  } closed_t;
 
   // Lowest set bit as a one-hot, through a log-depth prefix OR
   function automatic delta_t lowest_bit(delta_t bits);
@@ -110,6 +115,8 @@ module cal_emitter #(
   logic        [  NumLanes-1:0]               pool_ready;
   logic        [  NumLanes-1:0]               pool_busy;
   logic        [  NumLanes-1:0]               pool_can;
+  logic        [  NumLanes-1:0]               pool_checking;
+  logic        [  NumLanes-1:0]               pool_exhausted;
   logic        [  NumLanes-1:0][     IdW-1:0] alloc_index;
   logic        [  NumLanes-1:0]               check_valid;
   logic        [  NumLanes-1:0][     IdW-1:0] check_index_q;
@@ -156,6 +163,9 @@ module cal_emitter #(
 
   // Job side of the entry
   delta_t      [           1:0]               vid_pick;
+  logic                                       vids_load;
+  delta_t                                     vids_next;
+  delta_t      [           1:0]               pick_next;
   logic        [    CountW-1:0]               vid_count;
   logic        [           2:0]               vid_have;
   logic                                       job_gate;
@@ -175,17 +185,25 @@ module cal_emitter #(
   logic                                       ce_fifo_empty;
 
   // Plan completion
-  plan_close_t                                close_in;
-  logic                                       close_fifo_ready;
-  logic                                       head_valid;
-  plan_close_t                                head;
-  logic                                       close_fifo_empty;
-  logic        [NumStreams-1:0]               stream_last;
-  logic        [NumStreams-1:0]               stream_met;
-  logic        [NumStreams-1:0][   SeenW-1:0] last_seen;
-  logic                                       head_done;
-  logic                                       done_valid;
-  logic        [      TagW-1:0]               done_tag;
+  closed_t     [NumContexts-1:0]                             closed;
+  closed_t     [NumContexts-1:0]                             closed_next;
+  logic        [      SeenW-1:0]                             closed_count;
+  logic        [   PlanSeqW-1:0]                             close_seq;
+  logic                                                      close_room;
+  logic        [ NumStreams-1:0]                             stream_last;
+  logic        [ NumStreams-1:0][      SeenW-1:0]            last_seen;
+  logic        [NumContexts-1:0][ NumStreams-1:0][SeenW-1:0] ahead;
+  logic        [NumContexts-1:0]                             held_plan;
+  logic        [NumContexts-1:0]                             plan_met;
+  logic        [NumContexts-1:0]                             newly_complete;
+  logic        [NumContexts-1:0]                             report_pick;
+  logic                                                      head_leave;
+  logic                                                      report_valid;
+  logic        [       TagW-1:0]                             report_tag;
+  logic        [   PlanSeqW-1:0]                             report_seq;
+  logic        [     StampW-1:0]                             report_finish;
+  logic                                                      free_valid;
+  logic        [       TagW-1:0]                             free_tag;
 
   // Id check
   logic                                       ret_in_range;
@@ -240,6 +258,19 @@ module cal_emitter #(
     end
   end
 
+  // The two lowest variants are picked whenever the variants are written, so the job fields that
+  // depend on them come from flops
+  assign vids_load = (stage_free && queue_valid) || (is_entry && (grant_first || grant_second));
+  assign vids_next = stage_free ? queue_entry.vids : vids_left;
+  assign pick_next[0] = lowest_bit(vids_next);
+  assign pick_next[1] = lowest_bit(vids_next & ~pick_next[0]);
+
+  always_ff @(posedge clk) begin
+    if (vids_load) begin
+      vid_pick <= pick_next;
+    end
+  end
+
   // Up to four CCEs a beat
   always_comb begin
     cce_left = ent.cce_delta;
@@ -286,9 +317,7 @@ module cal_emitter #(
     end
   end
 
-  // Two lowest variants
-  assign vid_pick[0] = lowest_bit(ent.vids);
-  assign vid_pick[1] = lowest_bit(ent.vids & ~vid_pick[0]);
+  // Variant count
   assign vid_count   = CountW'($countones(ent.vids));
   assign vid_have[0] = (vid_count != '0);
   assign vid_have[1] = (vid_count >= CountW'(2));
@@ -336,17 +365,20 @@ module cal_emitter #(
 
     // Outstanding jobs of lane 0 minus lane 1, so the comparison is a sign bit
     logic signed [DiffW-1:0] outstanding_diff;
+    logic signed [DiffW-1:0] diff_next;
     logic signed [      2:0] diff_step;
     logic                    lane0_fewer;
     logic                    lanes_tied;
     logic                    last_lane;
     logic                    both_can;
     logic        [      1:0] lane_freed;
+    logic        [      1:0] pushed_q;
+    logic        [      1:0] freed_q;
     logic                    check_stage_lane;
     logic                    rsp_lane;
 
+    // The counts trail the pushes and frees by a cycle, which keeps the adder off the grant logic
     assign lane0_fewer = outstanding_diff[DiffW-1];
-    assign lanes_tied = (outstanding_diff == '0);
     assign both_can = &lane_can;
 
     always_comb begin
@@ -362,7 +394,8 @@ module cal_emitter #(
 
     assign lane_freed[0] = rsp_valid && rsp_outstanding && !rsp_lane;
     assign lane_freed[1] = rsp_valid && rsp_outstanding && rsp_lane;
-    assign diff_step = 3'(lane_push[0]) - 3'(lane_push[1]) - 3'(lane_freed[0]) + 3'(lane_freed[1]);
+    assign diff_step = 3'(pushed_q[0]) - 3'(pushed_q[1]) - 3'(freed_q[0]) + 3'(freed_q[1]);
+    assign diff_next = outstanding_diff + DiffW'(diff_step);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -381,10 +414,16 @@ module cal_emitter #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         outstanding_diff <= '0;
+        lanes_tied       <= 1'b1;
         last_lane        <= 1'b1;
+        pushed_q         <= '0;
+        freed_q          <= '0;
       end else begin
+        pushed_q <= lane_push;
+        freed_q  <= lane_freed;
         if (diff_step != '0) begin
-          outstanding_diff <= outstanding_diff + DiffW'(diff_step);
+          outstanding_diff <= diff_next;
+          lanes_tied       <= (diff_next == '0);
         end
         if (grant_second) begin
           last_lane <= !first_lane;
@@ -406,7 +445,7 @@ module cal_emitter #(
   assign entry_done = is_entry && ce_finish && jobs_finish;
 
   // Plan end: release held jobs with tlast, queue the CE end beat, wait for completion
-  assign end_ok = is_end && (!plan_has_ce || ce_fifo_in_ready) && close_fifo_ready;
+  assign end_ok = is_end && (!plan_has_ce || ce_fifo_in_ready) && close_room;
 
   // Lanes
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
@@ -443,7 +482,9 @@ module cal_emitter #(
         .check_index      (ret.index[IdW-1:0]),
         .check_index_q    (check_index_q[lane]),
         .check_reserved   (lane_hit[lane]),
-        .check_outstanding(check_outstanding[lane])
+        .check_outstanding(check_outstanding[lane]),
+        .checking         (pool_checking[lane]),
+        .exhausted        (pool_exhausted[lane])
     );
 
     cal_lane_out #(
@@ -458,6 +499,7 @@ module cal_emitter #(
         .room       (lane_room[lane]),
         .held       (lane_held[lane]),
         .empty      (lane_empty[lane]),
+        .query_valid(pool_checking[lane]),
         .query_index(LaneIdxW'(check_index_q[lane])),
         .query_hit  (lane_hit[lane]),
         .tvalid     (job_tvalid[lane]),
@@ -492,39 +534,102 @@ module cal_emitter #(
   assign ce_tdata = ce_out.data;
   assign ce_tkeep = ce_out.keep;
   assign ce_tuser = ce_out.user;
-  assign ce_tlast = ce_out.last;
+  assign ce_tlast = ce_tvalid && ce_out.last;
   assign stream_last[CeStream] = ce_tvalid && ce_tready && ce_tlast;
 
-  // Closed plans wait here, oldest first, until their last beats are accepted
-  assign close_in.tag = ent.tag;
-  assign close_in.need = {plan_has_ce, lane_held};
+  // Closed plans, oldest first
+  //
+  // Streams keep plan order, so the n-th unmatched last beat of a stream belongs to the n-th held
+  // plan that uses the stream. A plan completes on its own last beats, even ahead of an older plan,
+  // and is stamped in the cycle after the handshake. Reports go out one a cycle, oldest first, and
+  // the oldest plan leaves and frees its context once it has reported.
+  assign close_room = (closed_count != SeenW'(NumContexts));
 
-  cal_fifo #(
-      .data_t(plan_close_t),
-      .Depth (NumContexts)
-  ) u_close_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (end_ok),
-      .in_ready (close_fifo_ready),
-      .in_data  (close_in),
-      .out_valid(head_valid),
-      .out_ready(head_done),
-      .out_data (head),
-      .empty    (close_fifo_empty)
-  );
+  always_comb begin
+    for (int i = 0; i < NumContexts; i++) begin
+      held_plan[i] = (SeenW'(i) < closed_count);
+      for (int stream = 0; stream < NumStreams; stream++) begin
+        ahead[i][stream] = '0;
+        for (int j = 0; j < i; j++) begin
+          ahead[i][stream] = ahead[i][stream] + SeenW'(closed[j].need[stream]);
+        end
+      end
+    end
+  end
 
-  // Last beats seen per stream and not yet matched to a plan. Streams keep plan order, so the
-  // oldest unmatched last beat of a stream belongs to the oldest plan that used the stream.
+  for (genvar i = 0; i < NumContexts; i++) begin : g_closed
+    logic [NumStreams-1:0] met;
+
+    for (genvar stream = 0; stream < NumStreams; stream++) begin : g_met
+      assign met[stream] = !closed[i].need[stream] || (last_seen[stream] > ahead[i][stream]);
+    end
+
+    assign plan_met[i] = &met;
+    assign newly_complete[i] = held_plan[i] && !closed[i].complete && plan_met[i];
+  end
+
+  always_comb begin
+    report_pick = '0;
+    for (int i = NumContexts - 1; i >= 0; i--) begin
+      if (held_plan[i] && closed[i].complete && !closed[i].reported) begin
+        report_pick = '0;
+        report_pick[i] = 1'b1;
+      end
+    end
+  end
+
+  assign head_leave = closed[0].reported;
+
+  always_comb begin
+    closed_next = closed;
+    for (int i = 0; i < NumContexts; i++) begin
+      if (newly_complete[i]) begin
+        closed_next[i].complete = 1'b1;
+        closed_next[i].finish   = now;
+      end
+      if (report_pick[i]) begin
+        closed_next[i].reported = 1'b1;
+      end
+    end
+    if (end_ok) begin
+      closed_next[closed_count[SeenW-2:0]] = '{
+          tag: ent.tag,
+          seq: close_seq,
+          need: {plan_has_ce, lane_held},
+          complete: 1'b0,
+          reported: 1'b0,
+          finish: '0
+      };
+    end
+    if (head_leave) begin
+      for (int i = 0; i < NumContexts - 1; i++) begin
+        closed_next[i] = closed_next[i+1];
+      end
+      closed_next[NumContexts-1] = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed       <= '0;
+      closed_count <= '0;
+      close_seq    <= '0;
+    end else begin
+      closed       <= closed_next;
+      closed_count <= closed_count + SeenW'(end_ok) - SeenW'(head_leave);
+      if (end_ok) begin
+        close_seq <= close_seq + 1'b1;
+      end
+    end
+  end
+
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_stream
-    assign stream_met[stream] = !head.need[stream] || (last_seen[stream] != '0);
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         last_seen[stream] <= '0;
       end else begin
         unique case ({
-          stream_last[stream], head_done && head.need[stream]
+          stream_last[stream], head_leave && closed[0].need[stream]
         })
           2'b10:   last_seen[stream] <= last_seen[stream] + 1'b1;
           2'b01:   last_seen[stream] <= last_seen[stream] - 1'b1;
@@ -534,22 +639,32 @@ module cal_emitter #(
     end
   end
 
-  assign head_done = head_valid && (&stream_met);
-
+  // Completion reports and context frees
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_valid <= 1'b0;
-      done_tag   <= '0;
+      report_valid <= 1'b0;
+      free_valid   <= 1'b0;
     end else begin
-      done_valid <= head_done;
-      if (head_done) begin
-        done_tag <= head.tag;
-      end
+      report_valid <= |report_pick;
+      free_valid   <= head_leave;
     end
   end
 
-  assign ctx_free_valid = done_valid;
-  assign ctx_free_tag   = done_tag;
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumContexts; i++) begin
+      if (report_pick[i]) begin
+        report_tag    <= closed[i].tag;
+        report_seq    <= closed[i].seq;
+        report_finish <= closed[i].finish;
+      end
+    end
+    if (head_leave) begin
+      free_tag <= closed[0].tag;
+    end
+  end
+
+  assign ctx_free_valid = free_valid;
+  assign ctx_free_tag   = free_tag;
 
   // Id check, answered exactly two cycles after the request
   assign ret_in_range   = (int'(ret.lane) < NumLanes) && (int'(ret.index) < IdsPerLane);
@@ -580,16 +695,18 @@ module cal_emitter #(
     emit_event.ce_cell = ce_out.user.cell_index;
     emit_event.ce_count = ce_tkeep[3] ? 3'd4 : ce_tkeep[2] ? 3'd3 : ce_tkeep[1] ? 3'd2
         : ce_tkeep[0] ? 3'd1 : 3'd0;
-    emit_event.plan_done = done_valid;
-    emit_event.plan_cell = ctx[done_tag].cell_index;
-    emit_event.plan_arrival = ctx[done_tag].arrival;
+    emit_event.plan_done = report_valid;
+    emit_event.plan_seq = report_seq;
+    emit_event.plan_cell = ctx[report_tag].cell_index;
+    emit_event.plan_arrival = ctx[report_tag].arrival;
+    emit_event.plan_finish = report_finish;
   end
 
   // An arriving entry or id check also counts as work, so the next cycle's clock never depends
   // on the sender staying awake
   assign idle = pools_ready && !(|pool_busy) && queue_empty && !ent_valid && (&lane_empty)
-      && ce_fifo_empty && close_fifo_empty && !done_valid && !check_stage_valid && !rsp_valid
-      && !pend_valid && !ret_valid;
+      && ce_fifo_empty && closed_count == '0 && !report_valid && !free_valid && !check_stage_valid
+      && !rsp_valid && !pend_valid && !ret_valid;
 
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
@@ -637,11 +754,12 @@ module cal_emitter #(
     if (!rst_n) begin
       plans_open <= 0;
     end else begin
-      plans_open <= plans_open + int'(end_ok) - int'(done_valid);
+      plans_open <= plans_open + int'(end_ok) - int'(free_valid);
     end
   end
 
-  assert property (done_valid |-> plans_open > 0);
+  assert property (free_valid |-> plans_open > 0);
+  assert property (report_valid |-> plans_open > 0);
   assert property (plans_open <= int'(NumContexts));
 
   // Id check timing
@@ -664,6 +782,28 @@ module cal_emitter #(
   assign ce_done_now = ce_fifo_in_valid && ce_fifo_in_ready && (cce_left == '0);
 
   assert property (lane_push != '0 |-> ent.cce_delta == '0 || ce_done_now);
+
+  // The picks follow the variants, and the tie flag the count difference
+  assert property (is_entry |-> vid_pick[0] == lowest_bit(ent.vids)
+                   && vid_pick[1] == lowest_bit(ent.vids & ~vid_pick[0]));
+  if (NumLanes == 2) begin : g_balance_check
+    assert property (g_balance.lanes_tied == (g_balance.outstanding_diff == '0));
+  end
+
+  // Last beats never run ahead of the plans that need them
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_seen_check
+    assert property (last_seen[stream] <= closed_count);
+  end
+  assert property (closed_count <= SeenW'(NumContexts));
+
+  // Output streams back-pressured while a plan is open, and a lane out of ids with a job waiting
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_cov
+    cov_job_backpressure: cover property (job_tvalid[lane] && !job_tready[lane]
+                                          && (ent_valid || closed_count != '0));
+    cov_lane_out_of_ids: cover property (is_entry && vid_have[0] && pool_exhausted[lane]);
+  end
+  cov_ce_backpressure: cover property (ce_tvalid && !ce_tready
+                                       && (ent_valid || closed_count != '0));
 `endif
 
 endmodule

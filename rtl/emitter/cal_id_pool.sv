@@ -2,9 +2,10 @@
 //
 // The bitmap sits in a 1R1W RAM of 64-bit words. The allocator owns its current word in flops and
 // writes it back only when it moves on, while a prefetched next word in flops snoops every RAM
-// write. A free-word summary in flops picks the word to prefetch without reading the RAM. An id
-// check reads its word, merges the write of the cycle it read in and, one cycle later, either
-// clears the bit in the current word's flops or writes the word back to the RAM.
+// write. A free-word summary in flops picks the word to prefetch without reading the RAM, in groups
+// of 16 words so that each stage of the pick stays short. An id check reads its word, merges the
+// write of the cycle it read in and, one cycle later, either clears the bit in the current word's
+// flops or writes the word back to the RAM.
 module cal_id_pool #(
     parameter  int unsigned IdsPerLane = 8192,
     localparam int unsigned IdW        = $clog2(IdsPerLane)
@@ -20,17 +21,25 @@ module cal_id_pool #(
     input  logic [IdW-1:0] check_index,
     output logic [IdW-1:0] check_index_q,
     input  logic           check_reserved,
-    output logic           check_outstanding
+    output logic           check_outstanding,
+    output logic           checking,
+    output logic           exhausted
 );
 
   localparam int unsigned WordW = 64;
   localparam int unsigned BitW = $clog2(WordW);
   localparam int unsigned Words = IdsPerLane / WordW;
   localparam int unsigned AddrW = $clog2(Words);
+  localparam int unsigned GroupWords = 16;
+  localparam int unsigned Groups = Words / GroupWords;
+  localparam int unsigned GroupW = $clog2(Groups);
+  localparam int unsigned InGroupW = $clog2(GroupWords);
 
   typedef logic [WordW-1:0] word_t;
   typedef logic [AddrW-1:0] addr_t;
   typedef logic [Words-1:0] summary_t;
+  typedef logic [GroupWords-1:0] group_t;
+  typedef logic [Groups-1:0] groups_t;
 
   // Lowest set bit as a one-hot, through a log-depth prefix OR
   function automatic word_t lowest_bit(word_t bits);
@@ -42,13 +51,33 @@ module cal_id_pool #(
     return bits & ~below;
   endfunction
 
-  function automatic summary_t lowest_word(summary_t bits);
-    summary_t below;
+  function automatic logic [InGroupW-1:0] lowest_in_group(group_t bits);
+    group_t below;
+    group_t onehot;
+    logic [InGroupW-1:0] index;
     below = bits << 1;
-    for (int shift = 1; shift < Words; shift = shift * 2) begin
+    for (int shift = 1; shift < GroupWords; shift = shift * 2) begin
       below = below | (below << shift);
     end
-    return bits & ~below;
+    onehot = bits & ~below;
+    index = '0;
+    for (int i = 0; i < GroupWords; i++) begin
+      if (onehot[i]) begin
+        index = index | InGroupW'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [GroupW-1:0] lowest_group(groups_t bits);
+    logic [GroupW-1:0] index;
+    index = '0;
+    for (int i = Groups - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        index = GroupW'(i);
+      end
+    end
+    return index;
   endfunction
 
   function automatic logic [BitW-1:0] encode_bit(word_t onehot);
@@ -57,17 +86,6 @@ module cal_id_pool #(
     for (int i = 0; i < WordW; i++) begin
       if (onehot[i]) begin
         index = index | BitW'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic addr_t encode_word(summary_t onehot);
-    addr_t index;
-    index = '0;
-    for (int i = 0; i < Words; i++) begin
-      if (onehot[i]) begin
-        index = index | AddrW'(i);
       end
     end
     return index;
@@ -95,6 +113,9 @@ module cal_id_pool #(
   addr_t               cur_addr;
   word_t               cur_word;
   logic                cur_full;
+  word_t               cur_word_next;
+  logic                cur_load;
+  addr_t               cur_addr_next;
   word_t               cur_free;
   word_t               alloc_onehot;
   logic                next_valid;
@@ -108,9 +129,15 @@ module cal_id_pool #(
   logic                search_load;
   logic                search_fresh;
   summary_t            search_pool;
-  summary_t            search_pool_q;
-  summary_t            search_upper_q;
-  summary_t            search_pick;
+  summary_t            search_upper;
+  groups_t             pool_any_q;
+  groups_t             upper_any_q;
+  logic                upper_found_q;
+  logic     [Groups-1:0][InGroupW-1:0] pool_low_q;
+  logic     [Groups-1:0][InGroupW-1:0] upper_low_q;
+  groups_t             pick_groups;
+  logic     [GroupW-1:0] pick_group;
+  logic     [InGroupW-1:0] pick_low;
   logic                target_found;
   addr_t               target_addr;
   logic                fetch_issue;
@@ -124,6 +151,7 @@ module cal_id_pool #(
   addr_t               check_addr_q;
   logic     [BitW-1:0] check_bit_q;
   logic                check_on_cur;
+  logic                check_on_last;
   logic                check_ram_write;
   word_t               check_free;
   word_t               check_merged;
@@ -142,21 +170,22 @@ module cal_id_pool #(
     end
   end
 
-  // The RAM copy of the current word is stale, so a check on it works on the flops
-  assign check_on_cur = (check_addr_q == cur_addr);
+  // The RAM copy of the current word is stale, so a check on it works on the flops. Both address
+  // hits are taken at the read, and the word is zero outside a check.
   assign check_ram_write = check_pending && !check_on_cur;
   assign check_free = (word_t'(1) << check_bit_q) & {WordW{!check_reserved}};
-  assign check_merged = check_on_cur ? cur_word
-      : (last_write_valid && (last_write_addr == check_addr_q)) ? last_write_data : read_data;
+  assign check_merged = !check_pending ? '0 : check_on_cur ? cur_word
+      : check_on_last ? last_write_data : read_data;
   // Only set bits are freed, because a check of a free id can meet the allocation of that id
   assign cur_free = (check_pending && check_on_cur) ? (check_free & cur_word) : '0;
   assign alloc_onehot = lowest_bit(~cur_word);
 
-  // Write port: clear, then a check, then the write-back of a full current word
+  // Write port: clear, then a check, then the write-back of a full current word. The data is zero
+  // while no write is due.
   always_comb begin
     write_enable = 1'b0;
     write_addr   = cur_addr;
-    write_data   = cur_word & ~cur_free;
+    write_data   = '0;
     if (clear_active) begin
       write_enable = 1'b1;
       write_addr   = clear_addr;
@@ -167,6 +196,7 @@ module cal_id_pool #(
       write_data   = check_merged & ~check_free;
     end else if (swap) begin
       write_enable = 1'b1;
+      write_data   = cur_word & ~cur_free;
     end
   end
 
@@ -217,11 +247,14 @@ module cal_id_pool #(
   always_ff @(posedge clk) begin
     if (check_read) begin
       {check_addr_q, check_bit_q} <= check_index;
+      check_on_cur  <= (check_index[IdW-1:BitW] == cur_addr_next);
+      check_on_last <= write_enable && (write_addr == check_index[IdW-1:BitW]);
     end
   end
 
   assign check_index_q = {check_addr_q, check_bit_q};
   assign check_outstanding = check_pending && check_merged[check_bit_q] && !check_reserved;
+  assign checking = check_pending;
 
   // Free-word summary
   always_ff @(posedge clk or negedge rst_n) begin
@@ -248,6 +281,8 @@ module cal_id_pool #(
     end
   end
 
+  assign search_upper = search_pool & ({Words{1'b1}} << cur_addr);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       search_fresh <= 1'b0;
@@ -255,29 +290,41 @@ module cal_id_pool #(
     end else begin
       search_fresh <= search_load;
       if (search_fresh) begin
-        target_found <= |search_pool_q;
+        target_found <= |pool_any_q;
       end
     end
   end
 
+  // First stage: which groups have a free word, and the lowest free word within each group
   always_ff @(posedge clk) begin
     if (search_load) begin
-      search_pool_q  <= search_pool;
-      search_upper_q <= search_pool & ({Words{1'b1}} << cur_addr);
-    end
-    if (search_fresh) begin
-      target_addr <= encode_word(search_pick);
+      upper_found_q <= |search_upper;
+      for (int g = 0; g < Groups; g++) begin
+        pool_any_q[g]  <= |search_pool[g*GroupWords+:GroupWords];
+        upper_any_q[g] <= |search_upper[g*GroupWords+:GroupWords];
+        pool_low_q[g]  <= lowest_in_group(search_pool[g*GroupWords+:GroupWords]);
+        upper_low_q[g] <= lowest_in_group(search_upper[g*GroupWords+:GroupWords]);
+      end
     end
   end
 
-  assign search_pick = (|search_upper_q) ? lowest_word(search_upper_q) : lowest_word(search_pool_q);
+  // Second stage: the lowest group, above the current word if any is free there
+  assign pick_groups = upper_found_q ? upper_any_q : pool_any_q;
+  assign pick_group = lowest_group(pick_groups);
+  assign pick_low = upper_found_q ? upper_low_q[pick_group] : pool_low_q[pick_group];
+
+  always_ff @(posedge clk) begin
+    if (search_fresh) begin
+      target_addr <= {pick_group, pick_low};
+    end
+  end
 
   // Prefetch fill, merged with the write of the cycle it read in
   assign fetch_merged = (last_write_valid && (last_write_addr == fetch_addr)) ? last_write_data
       : read_data;
   assign next_hit = write_enable && (write_addr == next_addr);
-  assign cur_full = &cur_word;
   assign swap = !clear_active && next_valid && cur_full && !check_ram_write;
+  assign cur_addr_next = swap ? next_addr : cur_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,14 +356,31 @@ module cal_id_pool #(
     end
   end
 
-  // The clear leaves both words zero, so we load them without a read
-  always_ff @(posedge clk) begin
+  // The clear leaves both words zero, so we load them without a read. The full test of the current
+  // word is kept in a flop beside it.
+  always_comb begin
+    cur_load = 1'b1;
     if (clear_last) begin
-      cur_word <= '0;
+      cur_word_next = '0;
     end else if (swap) begin
-      cur_word <= next_word;
-    end else if (alloc || (cur_free != '0)) begin
-      cur_word <= (cur_word | (alloc_onehot & {WordW{alloc}})) & ~cur_free;
+      cur_word_next = next_word;
+    end else begin
+      cur_word_next = (cur_word | (alloc_onehot & {WordW{alloc}})) & ~cur_free;
+      cur_load = alloc || (cur_free != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cur_load) begin
+      cur_word <= cur_word_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_full <= 1'b0;
+    end else if (cur_load) begin
+      cur_full <= &cur_word_next;
     end
   end
 
@@ -335,6 +399,9 @@ module cal_id_pool #(
   assign alloc_index = {cur_addr, encode_bit(alloc_onehot)};
 
   assign ready = !clear_active;
+  // Every id of the lane is taken: no free bit in the current word and no other word with one
+  assign exhausted = !clear_active && cur_full && !next_valid && !fetch_pending
+      && (search_pool == '0);
   assign busy = clear_active || check_pending || fetch_pending;
 
 `ifndef SYNTHESIS
@@ -376,6 +443,8 @@ module cal_id_pool #(
   assert property (alloc |-> (cur_free & alloc_onehot) == '0);
 
   assert property (fetch_issue |-> target_addr != cur_addr);
+  assert property (!clear_active |-> cur_full == (&cur_word));
+  assert property (check_pending |-> check_on_cur == (check_addr_q == cur_addr));
 
   // Nothing writes the word being fetched while its data is on the way
   assert property (fetch_pending |-> !(write_enable && (write_addr == fetch_addr)));

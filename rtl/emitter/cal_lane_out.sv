@@ -11,6 +11,7 @@ module cal_lane_out #(
     output logic                         room,
     output logic                         held,
     output logic                         empty,
+    input  logic                         query_valid,
     input  logic [cal_pkg::LaneIdxW-1:0] query_index,
     output logic                         query_hit,
     output logic                         tvalid,
@@ -124,24 +125,38 @@ module cal_lane_out #(
     recent_index <= {recent_index[RecentDepth-2:0], head.data[LaneIdxW-1:0]};
   end
 
+  // The compared ids are held at zero outside a check, so the compares stay still as jobs move
+  logic [   LaneIdxW-1:0] query_mask;
+  logic [   LaneIdxW-1:0] hold_id;
+  logic [   LaneIdxW-1:0] head_id;
+  logic [   LaneIdxW-1:0] tail_id;
+  logic [RecentDepth-1:0] recent_match;
+
+  assign query_mask = {LaneIdxW{query_valid}};
+  assign hold_id = hold_data[LaneIdxW-1:0] & query_mask;
+  assign head_id = head.data[LaneIdxW-1:0] & query_mask;
+  assign tail_id = tail.data[LaneIdxW-1:0] & query_mask;
+
   always_comb begin
-    recent_hit = 1'b0;
     for (int i = 0; i < RecentDepth; i++) begin
-      recent_hit |= recent_valid[i] && (recent_index[i] == query_index);
+      recent_match[i] = recent_valid[i] && ((recent_index[i] & query_mask) == query_index);
     end
   end
 
+  assign recent_hit = |recent_match;
+
   // Ids taken but not yet accepted by the lane, or accepted too recently
-  assign query_hit = (hold_valid && (hold_data[LaneIdxW-1:0] == query_index))
-      || (head_valid && (head.data[LaneIdxW-1:0] == query_index))
-      || (tail_valid && (tail.data[LaneIdxW-1:0] == query_index)) || recent_hit;
+  assign query_hit = query_valid && ((hold_valid && (hold_id == query_index))
+      || (head_valid && (head_id == query_index)) || (tail_valid && (tail_id == query_index))
+      || recent_hit);
 
   assign room = !hold_valid || !tail_valid;
   assign held = hold_valid && !hold_last;
   assign empty = !hold_valid && !head_valid;
   assign tvalid = head_valid;
   assign tdata = head.data;
-  assign tlast = head.last;
+  // Qualified so that tlast leaves reset known although the FIFO words are not reset
+  assign tlast = head_valid && head.last;
   assign tcell = head.cell_index;
 
 `ifndef SYNTHESIS

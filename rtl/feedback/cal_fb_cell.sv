@@ -7,8 +7,8 @@
 module cal_fb_cell (
     input  logic                                         clk,
     input  logic                                         rst_n,
-    input  cal_pkg::cell_cfg_t                           live_cfg,
     input  logic                                         tick,
+    input  cal_pkg::fb_settings_t                        tick_settings,
     input  logic                                         result,
     input  cal_pkg::indication_e                         indication,
     output logic                                         group1,
@@ -26,37 +26,19 @@ module cal_fb_cell (
 
   localparam int unsigned Positions = MaxDelay + 1;
 
-  // Feedback settings of the cell
-  typedef struct packed {
-    logic [DelayW-1:0]        switch_delay;
-    logic [DelayW-1:0]        skip_delay;
-    logic [DelayW-1:0]        fallback_delay;
-    logic [TimerW-1:0]        fallback_timer;
-    logic [2:0][SkipDurW-1:0] skip_duration;
-  } feedback_cfg_t;
-
-  // A swap lands some cycles after the tick that carries it, at a point the ports cannot see. We
-  // therefore take the settings at each tick of the cell and hold them until the next one, so new
-  // settings reach the delay lines exactly at the first tick after the swap.
-  feedback_cfg_t live_settings;
-  feedback_cfg_t held_settings;
-  feedback_cfg_t cfg;
-
-  assign live_settings.switch_delay = live_cfg.switch_delay;
-  assign live_settings.skip_delay = live_cfg.skip_delay;
-  assign live_settings.fallback_delay = live_cfg.fallback_delay;
-  assign live_settings.fallback_timer = live_cfg.fallback_timer;
-  assign live_settings.skip_duration = live_cfg.skip_duration;
+  // A tick brings the settings it was accepted with, and results up to the next tick use them too
+  fb_settings_t held_settings;
+  fb_settings_t cfg;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_settings <= '0;
     end else if (tick) begin
-      held_settings <= live_settings;
+      held_settings <= tick_settings;
     end
   end
 
-  assign cfg = tick ? live_settings : held_settings;
+  assign cfg = tick ? tick_settings : held_settings;
 
   typedef struct packed {
     logic valid;
@@ -102,25 +84,22 @@ module cal_fb_cell (
     end
   end
 
-  // Fallback timer step
-  logic              cfg_timer_nonzero;
-  logic              cfg_timer_one;
+  // Fallback timer step, with the zero and one tests of the timer kept in flops
   logic              timer_nonzero;
   logic              timer_one;
   logic [TimerW-1:0] timer_loaded;
   logic              counting;
   logic              expire;
   logic [TimerW-1:0] timer_stepped;
-
-  assign cfg_timer_nonzero = (cfg.fallback_timer != '0);
-  assign cfg_timer_one = (cfg.fallback_timer == TimerW'(1));
-  assign timer_nonzero = (timer != '0);
-  assign timer_one = (timer == TimerW'(1));
+  logic [TimerW-1:0] timer_next;
+  logic              timer_write;
 
   assign timer_loaded = switch_to_group1 ? cfg.fallback_timer : timer;
-  assign counting = group_stepped && (switch_to_group1 ? cfg_timer_nonzero : timer_nonzero);
-  assign expire = counting && (switch_to_group1 ? cfg_timer_one : timer_one);
+  assign counting = group_stepped && (switch_to_group1 ? cfg.timer_nonzero : timer_nonzero);
+  assign expire = counting && (switch_to_group1 ? cfg.timer_one : timer_one);
   assign timer_stepped = counting ? timer_loaded - 1'b1 : timer_loaded;
+  assign timer_next = result ? cfg.fallback_timer : timer_stepped;
+  assign timer_write = tick || result;
 
   // Skip step
   logic [SkipDurW-1:0] skip_duration;
@@ -181,6 +160,8 @@ module cal_fb_cell (
       skip_count        <= '0;
       skipping_captured <= 1'b0;
       timer             <= '0;
+      timer_nonzero     <= 1'b0;
+      timer_one         <= 1'b0;
       switch_line       <= '0;
       skip_line         <= '0;
       fallback_line     <= '0;
@@ -190,10 +171,10 @@ module cal_fb_cell (
         skip_count        <= skip_stepped;
         skipping_captured <= skipping;
       end
-      if (result) begin
-        timer <= cfg.fallback_timer;
-      end else if (tick) begin
-        timer <= timer_stepped;
+      if (timer_write) begin
+        timer         <= timer_next;
+        timer_nonzero <= (timer_next != '0);
+        timer_one     <= (timer_next == TimerW'(1));
       end
       if (tick || result) begin
         switch_line   <= switch_line_next;
@@ -210,11 +191,6 @@ module cal_fb_cell (
   assign switch_taken   = tick && switch_due.valid;
   assign skip_taken     = tick && skip_due.valid;
   assign fallback_taken = tick && fallback_now;
-
-  // The cell reads only its delay and duration settings
-  logic unused_cfg;
-
-  assign unused_cfg = ^live_cfg;
 
 `ifndef SYNTHESIS
   // Checkers sample rst_n in delayed terms, which are not flops of the design
@@ -242,6 +218,18 @@ module cal_fb_cell (
 
   // Only the encoded skip durations are ever queued
   assert property (@(posedge clk) disable iff (!rst_n) skip_due.valid |-> skip_due.duration != 2'd3);
+
+  // The timer flags follow the timer
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   timer_nonzero == (timer != '0) && timer_one == (timer == TimerW'(1)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tick |-> tick_settings.timer_nonzero == (tick_settings.fallback_timer != '0)
+                   && tick_settings.timer_one == (tick_settings.fallback_timer == TimerW'(1)));
+
+  cov_skip_replaced: cover property (@(posedge clk) disable iff (!rst_n)
+                                     tick && skip_due.valid && skip_count != '0);
+  cov_switch_and_fallback: cover property (@(posedge clk) disable iff (!rst_n)
+                                           tick && switch_due.valid && fallback_due);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -23,6 +23,7 @@ module cal_fb_regs #(
     input  logic     [         NumCells-1:0][  NumCellEvents-1:0]       event_set,
     input  logic     [         NumCells-1:0]                            last_plan_load,
     input  logic     [                 31:0]                            last_plan_word,
+    input  logic     [                 31:0]                            last_plan_slot,
     input  logic     [         NumCells-1:0][NumCellCounters-1:0][31:0] cell_count,
     input  logic     [NumGlobalCounters-1:0][               31:0]       global_count,
     input  logic     [         NumCells-1:0][               31:0]       cell_state,
@@ -36,7 +37,7 @@ module cal_fb_regs #(
   localparam int unsigned CounterIdxW = $clog2(NumCellCounters);
   localparam int unsigned GlobalIdxW = $clog2(NumGlobalCounters);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     TargetNone,
     TargetIrqStatus,
     TargetIrqEnable,
@@ -44,7 +45,8 @@ module cal_fb_regs #(
     TargetCellCount,
     TargetCellState,
     TargetCellEvents,
-    TargetLastPlan
+    TargetLastPlan,
+    TargetLastPlanSlot
   } target_e;
 
   // Request register
@@ -115,17 +117,20 @@ module cal_fb_regs #(
         case (offset)
           CellState[7:0]:    target = TargetCellState;
           CellEvents[7:0]:   target = TargetCellEvents;
-          CellLastPlan[7:0]: target = TargetLastPlan;
-          default:           target = TargetNone;
+          CellLastPlan[7:0]:     target = TargetLastPlan;
+          CellLastPlanSlot[7:0]: target = TargetLastPlanSlot;
+          default:               target = TargetNone;
         endcase
       end
     end
   end
 
   assign cell_scoped = (target == TargetCellCount) || (target == TargetCellState)
-      || (target == TargetCellEvents) || (target == TargetLastPlan);
+      || (target == TargetCellEvents) || (target == TargetLastPlan)
+      || (target == TargetLastPlanSlot);
   assign read_only = (target == TargetGlobalCount) || (target == TargetCellCount)
-      || (target == TargetCellState) || (target == TargetLastPlan);
+      || (target == TargetCellState) || (target == TargetLastPlan)
+      || (target == TargetLastPlanSlot);
   assign error = (target == TargetNone) || (cell_scoped && !(|cell_hit))
       || (req_q.write && read_only);
 
@@ -169,11 +174,13 @@ module cal_fb_regs #(
   // Cell events and last plan
   logic [NumCells-1:0][NumCellEvents-1:0] cell_events;
   logic [NumCells-1:0][             31:0] last_plan;
+  logic [NumCells-1:0][             31:0] last_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cell_events <= '0;
       last_plan   <= '0;
+      last_slot   <= '0;
     end else begin
       for (int c = 0; c < NumCells; c++) begin
         if (write_ok && target == TargetCellEvents && cell_hit[c]) begin
@@ -183,6 +190,7 @@ module cal_fb_regs #(
         end
         if (last_plan_load[c]) begin
           last_plan[c] <= last_plan_word;
+          last_slot[c] <= last_plan_slot;
         end
       end
     end
@@ -193,6 +201,7 @@ module cal_fb_regs #(
   logic [               31:0]       row_state;
   logic [  NumCellEvents-1:0]       row_events;
   logic [               31:0]       row_last_plan;
+  logic [               31:0]       row_last_slot;
   logic [               31:0]       row_counter;
   logic [               31:0]       global_counter;
   logic [               31:0]       read_data;
@@ -202,12 +211,14 @@ module cal_fb_regs #(
     row_state     = '0;
     row_events    = '0;
     row_last_plan = '0;
+    row_last_slot = '0;
     for (int c = 0; c < NumCells; c++) begin
       if (cell_hit[c]) begin
         row_count     = row_count | cell_count[c];
         row_state     = row_state | cell_state[c];
         row_events    = row_events | cell_events[c];
         row_last_plan = row_last_plan | last_plan[c];
+        row_last_slot = row_last_slot | last_slot[c];
       end
     end
   end
@@ -237,8 +248,9 @@ module cal_fb_regs #(
         TargetCellCount:   read_data = row_counter;
         TargetCellState:   read_data = row_state;
         TargetCellEvents:  read_data = 32'(row_events);
-        TargetLastPlan:    read_data = row_last_plan;
-        default:           read_data = '0;
+        TargetLastPlan:     read_data = row_last_plan;
+        TargetLastPlanSlot: read_data = row_last_slot;
+        default:            read_data = '0;
       endcase
     end
   end

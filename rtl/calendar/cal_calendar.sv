@@ -119,6 +119,42 @@ module cal_calendar #(
 
   assign now = now_q;
 
+  // Tick capture
+  //
+  // The tick and everything its checks read are registered in the port cycle, and the checks run on
+  // these flops one cycle later. The tick and error events to the feedback unit come straight from
+  // the checks, so they still reach it one cycle after the port cycle, where the results of that
+  // cycle wait for them.
+  logic tick_valid_q;
+  logic tick_init_q;
+  tick_t tick_in_q;
+  logic [StampW-1:0] tick_arrival_q;
+  logic [MaxCells-1:0] tick_active_q;
+  logic [MaxCells-1:0] tick_configured_q;
+  logic [MaxCells-1:0][1:0] tick_numerology_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_valid_q <= 1'b0;
+      tick_init_q  <= 1'b0;
+    end else begin
+      tick_valid_q <= tick_valid;
+      tick_init_q  <= init_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tick_valid) begin
+      tick_in_q      <= tick;
+      tick_arrival_q <= now_q;
+      tick_active_q  <= cell_active;
+      for (int c = 0; c < MaxCells; c++) begin
+        tick_configured_q[c] <= cell_cfg[c].configured;
+        tick_numerology_q[c] <= cell_cfg[c].numerology;
+      end
+    end
+  end
+
   // Tick checks
   logic tick_cell_ok;
   logic tick_numerology_ok;
@@ -129,24 +165,25 @@ module cal_calendar #(
   logic [QueueIdxW-1:0] queue_push_index;
   queued_tick_t push_entry;
 
-  assign tick_cell_ok = {1'b0, tick.cell_index} < (CellW + 1)'(Cfg.NumCells);
-  assign tick_numerology_ok = !tick.numerology[NumerW-1]
-      && (!cell_cfg[tick.cell_index].configured
-          || cell_cfg[tick.cell_index].numerology == tick.numerology[1:0]);
-  assign tick_slot_ok = tick.slot < slots_per_frame(tick.numerology[1:0]);
-  assign tick_accept = tick_valid && init_done && tick_cell_ok && tick_numerology_ok
+  assign tick_cell_ok = {1'b0, tick_in_q.cell_index} < (CellW + 1)'(Cfg.NumCells);
+  assign tick_numerology_ok = !tick_in_q.numerology[NumerW-1]
+      && (!tick_configured_q[tick_in_q.cell_index]
+          || tick_numerology_q[tick_in_q.cell_index] == tick_in_q.numerology[1:0]);
+  assign tick_slot_ok = tick_in_q.slot < slots_per_frame(tick_in_q.numerology[1:0]);
+  assign tick_accept = tick_valid_q && tick_init_q && tick_cell_ok && tick_numerology_ok
       && tick_slot_ok && !queue_full;
-  assign tick_drop = tick_valid && !tick_accept;
+  assign tick_drop = tick_valid_q && !tick_accept;
 
-  assign push_entry.frame = tick.frame;
-  assign push_entry.slot = tick.slot;
-  assign push_entry.numerology = tick.numerology[1:0];
-  assign push_entry.arrival = now_q;
-  assign push_entry.active = cell_active;
+  assign push_entry.frame = tick_in_q.frame;
+  assign push_entry.slot = tick_in_q.slot;
+  assign push_entry.numerology = tick_in_q.numerology[1:0];
+  assign push_entry.arrival = tick_arrival_q;
+  assign push_entry.active = tick_active_q;
 
   // A falling commit_pending ends the commit that queued ticks may carry
   logic [MaxCells-1:0] commit_pending_q;
   logic [MaxCells-1:0] commit_ended;
+  logic tick_commit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,6 +194,11 @@ module cal_calendar #(
   end
 
   assign commit_ended = commit_pending_q & ~commit_pending;
+
+  // The commit flag is sampled in the port cycle. One that ends in the check cycle is dropped here,
+  // because the queue lets a push win over the end of a commit.
+  assign tick_commit = commit_pending_q[tick_in_q.cell_index]
+      && commit_pending[tick_in_q.cell_index];
 
   // Tick queue
   logic head_valid;
@@ -173,8 +215,8 @@ module cal_calendar #(
       .clk         (clk),
       .rst_n       (rst_n),
       .push        (tick_accept),
-      .push_cell   (tick.cell_index),
-      .push_commit (commit_pending[tick.cell_index]),
+      .push_cell   (tick_in_q.cell_index),
+      .push_commit (tick_commit),
       .push_entry  (push_entry),
       .push_index  (queue_push_index),
       .full        (queue_full),
@@ -190,28 +232,6 @@ module cal_calendar #(
       .head_state  (head_state),
       .pop         (queue_pop)
   );
-
-  // Tick events
-  logic tick_event_q;
-  logic tick_error_q;
-  logic [CellW-1:0] tick_event_cell_q;
-  logic [QueueIdxW-1:0] tick_event_index_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tick_event_q       <= 1'b0;
-      tick_error_q       <= 1'b0;
-      tick_event_cell_q  <= '0;
-      tick_event_index_q <= '0;
-    end else begin
-      tick_event_q <= tick_accept;
-      tick_error_q <= tick_drop;
-      if (tick_accept) begin
-        tick_event_cell_q  <= tick.cell_index;
-        tick_event_index_q <= queue_push_index;
-      end
-    end
-  end
 
   // Evaluator state
   eval_state_e state_q;
@@ -501,17 +521,32 @@ module cal_calendar #(
   end
 
   // Tick payload, loaded once per stage
+  //
+  // The masks and the frame product load in EvalFrame rather than EvalSetup, so that their load
+  // enable is a state decode and not the wide any-set test. The slot count follows a cycle later,
+  // still ahead of the first row, which cannot reach the modulo unit before the fourth cycle after
+  // EvalFrame.
+  logic slot_count_load_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_count_load_q <= 1'b0;
+    end else begin
+      slot_count_load_q <= (state_q == EvalFrame);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (queue_pop) begin
       cell_q       <= head_cell;
       tick_q       <= head_entry;
       cell_state_q <= head_state;
     end
-    if (state_q == EvalSetup && to_read != '0) begin
+    if (state_q == EvalFrame) begin
       candidate_q   <= candidate;
       frame_slots_q <= (FrameSlotsW'(tick_q.frame) << 3) + (FrameSlotsW'(tick_q.frame) << 1);
     end
-    if (state_q == EvalFrame) begin
+    if (slot_count_load_q) begin
       slot_count_q <= (SlotCountW'(frame_slots_q) << tick_q.numerology) + SlotCountW'(tick_q.slot);
     end
   end
@@ -545,18 +580,42 @@ module cal_calendar #(
   );
 
   // Events to the feedback unit
-  assign event_out.tick = tick_event_q;
-  assign event_out.tick_cell = tick_event_cell_q;
-  assign event_out.tick_slot_index = tick_event_index_q;
-  assign event_out.tick_error = tick_error_q;
+  //
+  // A popped tick is decided when the evaluator leaves it, with or without a plan. The feedback
+  // unit follows every tick from acceptance to its decision, and every plan on to its completion.
+  logic decide_now;
+  logic decided_q;
+  logic decided_plan_q;
+
+  assign decide_now = (state_q == EvalSetup && to_read == '0)
+      || (state_q == EvalMask && (set_planned == '0 || issue_load_ready));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decided_q      <= 1'b0;
+      decided_plan_q <= 1'b0;
+    end else begin
+      decided_q      <= decide_now;
+      decided_plan_q <= issue_load_valid && issue_load_ready;
+    end
+  end
+
+  assign event_out.tick = tick_accept;
+  assign event_out.tick_cell = tick_in_q.cell_index;
+  assign event_out.tick_slot_index = queue_push_index;
+  assign event_out.tick_commit = tick_commit;
+  assign event_out.tick_error = tick_drop;
+  assign event_out.decided = decided_q;
+  assign event_out.decided_plan = decided_plan_q;
   assign event_out.plan = plan_sent;
   assign event_out.plan_cell = plan.cell_index;
 
-  // A plan event can follow only while the issue stage holds a plan
-  assign feedback_wake_pending = issue_busy;
+  // A plan event can follow only while the issue stage holds a plan, and a decision event a cycle
+  // after the evaluator leaves its tick
+  assign feedback_wake_pending = issue_busy || decide_now;
 
   // Stamp activity
-  assign stamp_busy = tick_valid || queue_occupied || (state_q != EvalIdle) || issue_busy
+  assign stamp_busy = tick_valid || tick_valid_q || queue_occupied || (state_q != EvalIdle) || issue_busy
       || tags_in_use;
 
 `ifndef SYNTHESIS
@@ -588,8 +647,36 @@ module cal_calendar #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    result_valid |-> state_q == EvalRun && to_finish_q[result_set]);
   assert property (@(posedge clk) disable iff (!rst_n) row_req_valid |-> state_q == EvalRun);
-  assert property (@(posedge clk) disable iff (!rst_n) !(tick_event_q && tick_error_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !(tick_accept && tick_drop));
   assert property (@(posedge clk) disable iff (!rst_n) issue_load_valid |-> plan_mask != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rows_valid |-> state_q == EvalRun && !slot_count_load_q);
+
+  // Test plan
+  cov_tick_queue_full: cover property (@(posedge clk) disable iff (!rst_n)
+      tick_valid_q && tick_init_q && queue_full);
+  cov_commit_during_planning: cover property (@(posedge clk) disable iff (!rst_n)
+      |(commit_pending & ~commit_pending_q) && !swap_clear);
+
+  // A plan after a long run of the cell's ticks without one, as after a DRX gap
+  logic [MaxCells-1:0][6:0] quiet_ticks;
+  logic tick_unplanned;
+
+  assign tick_unplanned = (state_q == EvalSetup && to_read == '0)
+      || (state_q == EvalMask && set_planned == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_ticks <= '0;
+    end else if (issue_load_valid && issue_load_ready) begin
+      quiet_ticks[cell_q] <= '0;
+    end else if (tick_unplanned) begin
+      quiet_ticks[cell_q] <= quiet_ticks[cell_q] + 7'(quiet_ticks[cell_q] != '1);
+    end
+  end
+
+  cov_long_gap_tick: cover property (@(posedge clk) disable iff (!rst_n)
+      issue_load_valid && issue_load_ready && quiet_ticks[cell_q] >= 7'd64);
 `endif
 
 endmodule

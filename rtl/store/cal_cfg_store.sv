@@ -40,6 +40,7 @@ module cal_cfg_store #(
     output logic                                                             swap_rsp_valid,
     output cal_pkg::swap_rsp_t                                               swap_rsp,
     output cal_pkg::cell_cfg_t [cal_pkg::MaxCells-1:0]                       cell_cfg,
+    output cal_pkg::cell_cfg_t [cal_pkg::MaxCells-1:0]                       pending_cfg,
     output cal_pkg::set_sum_t  [cal_pkg::MaxCells-1:0][cal_pkg::NumSets-1:0] set_sum,
     output logic               [cal_pkg::MaxCells-1:0]                       cell_active,
     output logic               [cal_pkg::MaxCells-1:0]                       commit_pending,
@@ -68,6 +69,9 @@ module cal_cfg_store #(
   logic      [MaxCells-1:0] shadow_numerology_high;
   logic      [MaxCells-1:0] active_bank;
   row_rsp_t                 row_data;
+
+  // The shadow is frozen while a commit is pending, so the feedback unit can take its settings
+  assign pending_cfg = shadow_cfg;
 
   // Internal RAM port
   logic                     int_req_valid;

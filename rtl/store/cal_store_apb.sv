@@ -211,14 +211,18 @@ module cal_store_apb #(
 
   assign decoded_in_build = int'(decoded_cell) < Cfg.NumCells;
 
-  // Shadow setting image of the addressed cell, taken in the decode cycle
-  cell_cfg_t        decoded_cfg;
-  logic             decoded_numerology_high;
-  logic      [31:0] selected_image;
-  logic      [31:0] setting_merged;
+  // Shadow setting image of the addressed cell, taken in the decode cycle. The image is used only by
+  // a setting access, whose cell is always in these address bits, so the select comes straight from
+  // addr_q and not from the feedback-range decode.
+  logic      [CellW-1:0] setting_cell;
+  cell_cfg_t             decoded_cfg;
+  logic                  decoded_numerology_high;
+  logic      [     31:0] selected_image;
+  logic      [     31:0] setting_merged;
 
-  assign decoded_cfg = shadow_cfg[decoded_cell];
-  assign decoded_numerology_high = shadow_numerology_high[decoded_cell];
+  assign setting_cell = {addr_q[13], addr_q[11:10]};
+  assign decoded_cfg = shadow_cfg[setting_cell];
+  assign decoded_numerology_high = shadow_numerology_high[setting_cell];
 
   assign setting_merged = (selected_image & ~mask_q) | (wdata_q & mask_q);
 
@@ -597,6 +601,11 @@ module cal_store_apb #(
   // Validation and swap results never meet
   assert property (@(posedge clk) disable iff (!rst_n) !(validate_done && swap_decide_valid));
   assert property (@(posedge clk) disable iff (!rst_n) validate_done |-> state == ApbValidate);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state == ApbDecode && decoded_kind == AccSetting |-> setting_cell == decoded_cell);
+
+  // Test plan
+  cov_swap_refused: cover property (@(posedge clk) disable iff (!rst_n) swap_refused);
 `endif
 
 endmodule

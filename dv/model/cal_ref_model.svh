@@ -1,4 +1,13 @@
 // Reference model of the whole block at the ports, with its scoreboard
+//
+// Plan outcomes for the testbench. Every plan pushes one cal_outcome_t to outcomes for each
+// carrier that takes part, own carrier first, then by cell index. It holds the plan's seq, cell,
+// frame and slot, the carrier and the expected LAST_PLAN and LAST_PLAN_SLOT words of the
+// carrier's cell. The testbench pops the records it has compared; at most outcome_history are
+// kept. outcome_count[cell] counts the records of each cell since reset, expected_outcome(cell)
+// gives the latest one, and outcome_settled(cell, cycle) says whether the registers must show it
+// by that cycle. apb() masks both registers of a cell while its latest outcome is not settled,
+// so pass the read's cycle for an exact mask.
 class cal_ref_model;
   // build
   int unsigned num_cells;
@@ -64,12 +73,31 @@ class cal_ref_model;
   int unsigned cell_dropped_open[MaxCells];
   bit late_unknown[MaxCells];
   bit [31:0] last_plan_word[MaxCells];
+  bit [31:0] last_plan_slot_word[MaxCells];
+  cal_ref_plan last_outcome_plan[MaxCells];
+  longint unsigned read_cycle;
+
+  // plan outcomes
+  cal_outcome_t outcomes[$];
+  int unsigned outcome_count[MaxCells];
+  int unsigned outcome_history = 4096;
+
+  // run statistics, kept across resets
+  longint unsigned stat_plans;
+  longint unsigned stat_drop_plans;
+  longint unsigned stat_scheduled_drop_plans;
+  longint unsigned stat_rollback_plans;
+  longint unsigned stat_overflow_plans;
 
   // A tick that carries a commit swaps in the model at once, in the block only when it is
   // planned. Until we see that plan or a later one, commit and configured bits are not compared.
   bit swap_window[MaxCells];
   int unsigned swap_window_seq[MaxCells];
   bit swap_window_irq[MaxCells];
+  // Until the block refuses a swap, the cell's ticks step with the refused bank. The model refuses
+  // at once, so a tick inside that window whose feedback settings differ is a hazard.
+  cal_ref_bank refused_bank[MaxCells];
+  bit refused_open[MaxCells];
 
   // feedback state; delay lines are keyed by (tick index << 3) | cell
   bit group[MaxCells];
@@ -85,6 +113,8 @@ class cal_ref_model;
   int unsigned tick_seq;
   cal_ref_plan plans[$];
   cal_ref_plan undecided[$];
+  cal_ref_plan quiet_plans[$];
+  int unsigned proven_seq;
   longint signed lane_last_seq[MaxLanes];
   cal_ref_plan lane_plan[MaxLanes];
   longint signed ce_last_seq;
@@ -104,6 +134,7 @@ class cal_ref_model;
       shadow[c] = new();
       active[c] = new();
       fb_bank[c] = new();
+      refused_bank[c] = new();
     end
     errors = 0;
     plans_checked = 0;
@@ -113,6 +144,11 @@ class cal_ref_model;
     worst_plan_cell = 0;
     hazards = 0;
     prints = 0;
+    stat_plans = 0;
+    stat_drop_plans = 0;
+    stat_scheduled_drop_plans = 0;
+    stat_rollback_plans = 0;
+    stat_overflow_plans = 0;
     reset();
   endfunction
 
@@ -148,9 +184,13 @@ class cal_ref_model;
       for (int b = 0; b < 4; b++) event_clear_stamp[c][b] = 0;
       late_unknown[c] = 0;
       last_plan_word[c] = '0;
+      last_plan_slot_word[c] = '0;
+      last_outcome_plan[c] = null;
+      outcome_count[c] = 0;
       swap_window[c] = 0;
       swap_window_seq[c] = 0;
       swap_window_irq[c] = 0;
+      refused_open[c] = 0;
       group[c] = 0;
       skipping[c] = 0;
       skip_count[c] = '0;
@@ -162,6 +202,10 @@ class cal_ref_model;
     fallback_due.delete();
     plans.delete();
     undecided.delete();
+    quiet_plans.delete();
+    proven_seq = 0;
+    outcomes.delete();
+    read_cycle = 0;
     for (int l = 0; l < MaxLanes; l++) begin
       lane_last_seq[l] = -1;
       lane_plan[l] = null;
@@ -216,6 +260,29 @@ class cal_ref_model;
     return !(|(irq_unknown & irq_enable));
   endfunction
 
+  function cal_outcome_t expected_outcome(int unsigned cell_index);
+    cal_outcome_t outcome = '{default: 0};
+    cal_ref_plan plan = last_outcome_plan[cell_index];
+    outcome.carrier = cell_index;
+    outcome.last_plan = last_plan_word[cell_index];
+    outcome.last_plan_slot = last_plan_slot_word[cell_index];
+    if (plan == null) return outcome;
+    outcome.seq = plan.seq;
+    outcome.cell_index = plan.cell_index;
+    outcome.frame = plan.frame;
+    outcome.slot = plan.slot;
+    return outcome;
+  endfunction
+
+  // Both registers are written within 16 cycles of the last decision for the cell. A cycle of 0
+  // stands for a read long after the plan's last beat.
+  function bit outcome_settled(int unsigned cell_index, longint unsigned cycle = 0);
+    cal_ref_plan plan = last_outcome_plan[cell_index];
+    if (plan == null) return 1;
+    if (!plan.decided && (cycle == 0 || plan.has_output())) return 0;
+    return cycle == 0 || cycle > plan.decided_cycle + 16;
+  endfunction
+
   function int unsigned pending_plans();
     int unsigned n = 0;
     foreach (plans[i]) if (!plans[i].finalized) n++;
@@ -224,7 +291,8 @@ class cal_ref_model;
 
   // registers
   extern function bit apb(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
-                          output bit [31:0] exp_rdata, output bit [31:0] cmp_mask);
+                          output bit [31:0] exp_rdata, output bit [31:0] cmp_mask,
+                          input longint unsigned cycle = 0);
   extern function bit global_access(bit write, bit [15:0] addr, bit [31:0] wdata,
                                     bit [31:0] bytes, output bit [31:0] exp_rdata,
                                     output bit [31:0] cmp_mask);
@@ -246,6 +314,10 @@ class cal_ref_model;
   extern function void feedback_step(int unsigned cell_index);
   extern function cal_ref_plan build_plan(int unsigned cell_index, bit [9:0] frame, bit [6:0] slot,
                                           int unsigned numerology, bit [7:0] active_now);
+  extern function void generate_part(cal_ref_plan plan, int unsigned carrier,
+                                     int unsigned set_index, bit [MaxCells-1:0] configured_for,
+                                     output cal_job_t jobs[$], output longint unsigned cces[$],
+                                     output bit empty_level);
   extern function void record_plan(cal_ref_plan plan);
   extern function void resolve_undecided(int unsigned seq, longint unsigned cycle);
   extern function void close_swap_windows(int unsigned seq);
@@ -259,6 +331,7 @@ class cal_ref_model;
                                          bit check_frame, bit [9:0] frame, bit [6:0] slot,
                                          bit want_jobs);
   extern function void observed(cal_ref_plan plan, longint unsigned cycle);
+  extern function void settle_quiet_plan(cal_ref_plan plan, longint unsigned cycle);
   extern function void try_finalize(cal_ref_plan plan);
   extern function void finalize(cal_ref_plan plan);
   extern function void settle_status(cal_ref_plan plan);

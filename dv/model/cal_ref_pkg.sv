@@ -55,6 +55,7 @@ package cal_ref_pkg;
   localparam int unsigned OffCellState = 'h40;
   localparam int unsigned OffCellEvents = 'h44;
   localparam int unsigned OffLastPlan = 'h48;
+  localparam int unsigned OffLastPlanSlot = 'h4C;
 
   // per-cell counters, index = offset / 4
   localparam int unsigned CntTicks = 0;
@@ -244,6 +245,29 @@ package cal_ref_pkg;
   function automatic bit [31:0] strobe_mask(bit [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
+
+  // One set for one carrier of a plan, in generation order. A part that was judged on its
+  // carrier's totals and did not fit is rolled back.
+  typedef struct {
+    int unsigned set;
+    int unsigned carrier;
+    bit common;
+    bit kept;
+    bit rolled_back;
+  } cal_part_t;
+
+  // The outcome of one plan for one carrier, as LAST_PLAN and LAST_PLAN_SLOT of its cell show it
+  typedef struct {
+    int unsigned seq;
+    int unsigned cell_index;
+    int unsigned carrier;
+    bit [9:0] frame;
+    bit [6:0] slot;
+    bit [31:0] last_plan;
+    bit [31:0] last_plan_slot;
+  } cal_outcome_t;
+
+  typedef int unsigned index_list_t[$];
 
   `include "cal_ref_bank.svh"
   `include "cal_ref_plan.svh"

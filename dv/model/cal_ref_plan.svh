@@ -8,21 +8,28 @@ class cal_ref_plan;
   int unsigned numerology;
   longint unsigned accept_cycle;
 
-  // the decision
-  int unsigned cand_limit;
-  int unsigned cce_limit;
+  // the decision, per carrier
   int unsigned order[$];
   bit [MaxCells-1:0] carriers[NumSets];
   bit is_common[NumSets];
-  int unsigned kept[$];
-  int unsigned dropped[$];
+  bit [MaxCells-1:0] taking_part;
+  cal_part_t parts[$];
+  int unsigned cand_limit[MaxCells];
+  int unsigned cce_limit[MaxCells];
+  int unsigned carrier_cands[MaxCells];
+  int unsigned carrier_cces[MaxCells];
+  int unsigned carrier_drops[MaxCells];
+  bit [MaxCells-1:0] rolled_back;
   bit common_overflow;
   // model event count when the plan was recorded, to order it against status clears
   longint unsigned record_stamp;
-  int unsigned kept_cands;
-  int unsigned kept_cces;
   bit level_empty;
   bit level_empty_maybe;
+
+  // The cycle by which every part of the plan has been decided. Known once the plan completes,
+  // or once a later plan's output shows it.
+  bit decided;
+  longint unsigned decided_cycle;
 
   // expected outputs: jobs in generation order of their first candidate, CCEs in first use
   cal_job_t jobs[$];
@@ -56,6 +63,15 @@ class cal_ref_plan;
       carriers[k] = '0;
       is_common[k] = 0;
     end
+    taking_part = '0;
+    rolled_back = '0;
+    for (int c = 0; c < MaxCells; c++) begin
+      cand_limit[c] = 0;
+      cce_limit[c] = 0;
+      carrier_cands[c] = 0;
+      carrier_cces[c] = 0;
+      carrier_drops[c] = 0;
+    end
     for (int l = 0; l < MaxLanes; l++) lane_state[l] = StreamIdle;
     ce_state = StreamIdle;
   endfunction
@@ -80,8 +96,38 @@ class cal_ref_plan;
     cce_seen.push_back(0);
   endfunction
 
-  function bit is_dropped_set(int unsigned k);
-    foreach (dropped[i]) if (dropped[i] == k) return 1;
+  // carriers that take part, in generation order: the own carrier, then by cell index
+  function index_list_t carrier_list();
+    index_list_t list;
+    if (taking_part[cell_index]) list.push_back(cell_index);
+    for (int c = 0; c < MaxCells; c++) if (c != cell_index && taking_part[c]) list.push_back(c);
+    return list;
+  endfunction
+
+  function index_list_t kept_sets(int unsigned carrier);
+    index_list_t sets;
+    foreach (parts[i])
+      if (parts[i].carrier == carrier && parts[i].kept) sets.push_back(parts[i].set);
+    return sets;
+  endfunction
+
+  function index_list_t dropped_sets(int unsigned carrier);
+    index_list_t sets;
+    foreach (parts[i])
+      if (parts[i].carrier == carrier && !parts[i].kept) sets.push_back(parts[i].set);
+    return sets;
+  endfunction
+
+  function bit any_dropped();
+    foreach (parts[i]) if (!parts[i].kept) return 1;
     return 0;
+  endfunction
+
+  function bit [31:0] last_plan_word(int unsigned carrier);
+    return {4'(carrier_drops[carrier]), 12'(carrier_cces[carrier]), 16'(carrier_cands[carrier])};
+  endfunction
+
+  function bit [31:0] last_plan_slot_word();
+    return {1'b1, 3'(cell_index), 2'd0, frame, 9'd0, slot};
   endfunction
 endclass

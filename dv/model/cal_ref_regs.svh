@@ -1,11 +1,13 @@
 // Register map, commits and the swap
 
 function bit cal_ref_model::apb(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
-                                output bit [31:0] exp_rdata, output bit [31:0] cmp_mask);
+                                output bit [31:0] exp_rdata, output bit [31:0] cmp_mask,
+                                input longint unsigned cycle = 0);
   int unsigned cell_index;
   exp_rdata = '0;
   cmp_mask = '1;
   pslverr_known = 1;
+  read_cycle = cycle;
 
   // Registers sit at word addresses only, so a byte address inside a word is unmapped.
   if (addr[1:0] != 2'b00) begin
@@ -229,12 +231,14 @@ function bit cal_ref_model::counter_access(int unsigned cell_index, int unsigned
       exp_rdata = {28'd0, events[cell_index]};
       cmp_mask[3:0] = ~events_unknown[cell_index];
     end
-    OffLastPlan: begin
+    OffLastPlan, OffLastPlanSlot: begin
       if (write) begin
         cmp_mask = '0;
         return 1;
       end
-      exp_rdata = last_plan_word[cell_index];
+      exp_rdata = (offset == OffLastPlan) ? last_plan_word[cell_index] :
+                                            last_plan_slot_word[cell_index];
+      if (!outcome_settled(cell_index, read_cycle)) cmp_mask = '0;
     end
     default: begin
       cmp_mask = '0;
@@ -313,7 +317,10 @@ function void cal_ref_model::swap(int unsigned cell_index);
       swap_window_irq[cell_index] = 1;
     end
     set_irq(IrqCommitRefused);
+    refused_bank[cell_index].copy_from(shadow[cell_index]);
+    refused_open[cell_index] = 1;
   end else begin
+    refused_open[cell_index] = 0;
     active[cell_index].copy_from(shadow[cell_index]);
     configured[cell_index] = 1;
     refused[cell_index] = 0;

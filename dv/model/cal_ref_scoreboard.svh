@@ -64,6 +64,22 @@ function void cal_ref_model::observed(cal_ref_plan plan, longint unsigned cycle)
   plan.any_seen = 1;
   resolve_undecided(plan.seq, cycle);
   close_swap_windows(plan.seq);
+
+  // every earlier plan has been decided by now
+  if (plan.seq <= proven_seq) return;
+  proven_seq = plan.seq;
+  foreach (plans[i])
+    if (plans[i].seq < plan.seq && plans[i].has_output() && !plans[i].decided) begin
+      plans[i].decided = 1;
+      plans[i].decided_cycle = cycle;
+    end
+  while (quiet_plans.size() != 0 && quiet_plans[0].seq < plan.seq)
+    settle_quiet_plan(quiet_plans.pop_front(), cycle);
+endfunction
+
+function void cal_ref_model::settle_quiet_plan(cal_ref_plan plan, longint unsigned cycle);
+  plan.decided = 1;
+  if (cycle < plan.decided_cycle) plan.decided_cycle = cycle;
 endfunction
 
 function void cal_ref_model::job(longint unsigned cycle, int unsigned lane, bit [127:0] data,
@@ -278,10 +294,16 @@ endfunction
 
 function void cal_ref_model::finalize(cal_ref_plan plan);
   longint unsigned latency;
+  int unsigned cand_bound;
+  int unsigned cce_bound;
   plan.finalized = 1;
   plans_checked++;
   settle_status(plan);
   if (!plan.has_output()) return;
+  if (!plan.decided) begin
+    plan.decided = 1;
+    plan.decided_cycle = plan.any_seen ? plan.last_cycle : last_cycle;
+  end
 
   foreach (plan.jobs[i])
     if (plan.job_seen[i] == 0)
@@ -292,13 +314,20 @@ function void cal_ref_model::finalize(cal_ref_plan plan);
   if (plan.ce_state == StreamPassed)
     mismatch($sformatf("%s: CE requests not closed by an empty end beat", plan.name()));
 
-  // limits, on what was seen
-  if (!plan.common_overflow && plan.seen_job_keys.num() > plan.cand_limit)
-    mismatch($sformatf("%s: %0d distinct candidates seen, cand_limit %0d", plan.name(),
-                       plan.seen_job_keys.num(), plan.cand_limit));
-  if (!plan.common_overflow && plan.seen_cce_keys.num() > plan.cce_limit)
-    mismatch($sformatf("%s: %0d distinct CCEs seen, cce_limit %0d", plan.name(),
-                       plan.seen_cce_keys.num(), plan.cce_limit));
+  // limits, on what was seen: no more than every carrier's limits together
+  cand_bound = 0;
+  cce_bound = 0;
+  for (int c = 0; c < MaxCells; c++)
+    if (plan.taking_part[c]) begin
+      cand_bound += plan.cand_limit[c];
+      cce_bound += plan.cce_limit[c];
+    end
+  if (!plan.common_overflow && plan.seen_job_keys.num() > cand_bound)
+    mismatch($sformatf("%s: %0d distinct candidates seen, carriers' cand_limit %0d together",
+                       plan.name(), plan.seen_job_keys.num(), cand_bound));
+  if (!plan.common_overflow && plan.seen_cce_keys.num() > cce_bound)
+    mismatch($sformatf("%s: %0d distinct CCEs seen, carriers' cce_limit %0d together",
+                       plan.name(), plan.seen_cce_keys.num(), cce_bound));
 
   // completion time
   if (plan.any_seen) begin
@@ -307,7 +336,7 @@ function void cal_ref_model::finalize(cal_ref_plan plan);
       worst_plan_cycles = latency;
       worst_plan_cell = plan.cell_index;
     end
-    if (latency[15:0] > deadline) begin
+    if (latency > deadline) begin
       count(plan.cell_index, CntLatePlans);
       events[plan.cell_index][EvLatePlan] = 1;
       set_irq(IrqLatePlan);
@@ -348,6 +377,7 @@ function void cal_ref_model::drain_check();
     if (!events[plan.cell_index][EvLatePlan]) events_unknown[plan.cell_index][EvLatePlan] = 1;
     if (!irq_status[IrqLatePlan]) irq_unknown[IrqLatePlan] = 1;
   end
+  while (quiet_plans.size() != 0) settle_quiet_plan(quiet_plans.pop_front(), last_cycle);
   close_swap_windows(tick_seq);
   prune();
 endfunction
@@ -362,8 +392,12 @@ function int unsigned cal_ref_model::finish();
            jobs_checked, ce_checked);
   $display("[cal_ref] worst plan %0d cycles (cell %0d), %0d mismatches", worst_plan_cycles,
            worst_plan_cell, errors);
+  $display("[cal_ref] %0d plans, %0d with a dropped part, %0d with one on a scheduled carrier",
+           stat_plans, stat_drop_plans, stat_scheduled_drop_plans);
+  $display("[cal_ref] %0d plans with a rollback, %0d with a common overflow", stat_rollback_plans,
+           stat_overflow_plans);
   if (hazards != 0)
-    $display("[cal_ref] %0d accesses landed in a swap window and were not fully predicted",
+    $display("[cal_ref] %0d accesses or ticks landed in a swap window and were not predicted",
              hazards);
   return errors;
 endfunction
@@ -384,11 +418,12 @@ function void cal_ref_model::settle_status(cal_ref_plan plan);
       events_unknown[c][EvCommonOverflow] = 0;
     end
   end
-  if (plan.dropped.size() != 0) begin
-    cell_dropped_open[c]--;
-    if (event_clear_stamp[c][EvSetDropped] < plan.record_stamp) begin
-      events[c][EvSetDropped] = 1;
-      events_unknown[c][EvSetDropped] = 0;
+  for (int d = 0; d < MaxCells; d++)
+    if (plan.taking_part[d] && plan.carrier_drops[d] != 0) begin
+      cell_dropped_open[d]--;
+      if (event_clear_stamp[d][EvSetDropped] < plan.record_stamp) begin
+        events[d][EvSetDropped] = 1;
+        events_unknown[d][EvSetDropped] = 0;
+      end
     end
-  end
 endfunction

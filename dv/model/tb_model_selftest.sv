@@ -302,10 +302,11 @@ module tb_model_selftest;
     read_error(model, cell_addr(0, OffCoresetRows + 'h30));
     read_error(model, cell_addr(0, OffSetRows + 'hA0));
     read_error(model, counter_addr(0, 'h30));
-    read_error(model, counter_addr(0, 'h4C));
+    read_error(model, counter_addr(0, 'h50));
     write_error(model, counter_addr(0, 0), 1);
     write_error(model, counter_addr(0, OffCellState), 1);
     write_error(model, counter_addr(0, OffLastPlan), 1);
+    write_error(model, counter_addr(0, OffLastPlanSlot), 1);
     write_error(model, cell_addr(0, OffCellStatus), 1);
     write(model, counter_addr(0, OffCellEvents), '1);
 
@@ -547,7 +548,7 @@ module tb_model_selftest;
       check_value(starts(plan, 2),
                   (1 << 4 * (expected_y[i] % 6)) | (1 << 4 * ((expected_y[i] + 3) % 6)),
                   $sformatf("L 4 starts in slot %0d", slots[i]));
-      check_value(plan.kept_cces, 8, $sformatf("CCEs in slot %0d", slots[i]));
+      check_value(plan.carrier_cces[0], 8, $sformatf("CCEs in slot %0d", slots[i]));
       check_value(plan.jobs[0].scrambling_id, 'h3C, "scrambling id of class 1");
       check_value(plan.jobs[0].rnti, 20001, "rnti of class 1");
     end
@@ -570,7 +571,7 @@ module tb_model_selftest;
     if (plan == null) return;
     check_value(plan.jobs.size(), 4, "M 8 at N 16 merges to 4 candidates");
     check_value(starts(plan, 2), 16'h1111, "starts 0, 4, 8 and 12");
-    check_value(plan.kept_cces, 16, "every CCE once");
+    check_value(plan.carrier_cces[0], 16, "every CCE once");
     model.drain_check();
     expect_read(model, counter_addr(0, OffLastPlan), 32'h0010_0004, "LAST_PLAN");
     check_value(model.errors, 0, "wrap test mismatches");
@@ -592,11 +593,11 @@ module tb_model_selftest;
     if (plan == null) return;
     order = '{7, 8, 5, 2};
     check_list(plan.order, order, "plan order");
-    check_list(plan.kept, order, "all kept");
+    check_list(plan.kept_sets(0), order, "all kept");
     check_value(plan.jobs.size(), 4, "two common and two user-specific candidates");
     foreach (plan.jobs[i])
       check_value(plan.jobs[i].set, plan.jobs[i].common ? 7 : 5, "first set in generation order");
-    check_value(plan.kept_cces, 4, "CCEs");
+    check_value(plan.carrier_cces[0], 4, "CCEs");
     model.drain_check();
     check_value(model.errors, 0, "identical-set test mismatches");
   endfunction
@@ -627,20 +628,20 @@ module tb_model_selftest;
     if (plan == null) return;
     check_value(starts(plan, 0), (1 << 1) | (1 << 5) | (1 << 9) | (1 << 13), "set 0 starts");
     expected = '{0};
-    check_list(plan.kept, expected, "exactly on cand_limit kept");
+    check_list(plan.kept_sets(0), expected, "exactly on cand_limit kept");
     expected = '{1, 2, 3};
-    check_list(plan.dropped, expected, "one candidate over, and the rest, dropped");
-    check_value(plan.kept_cands, 4, "kept candidates");
+    check_list(plan.dropped_sets(0), expected, "one candidate over, and the rest, dropped");
+    check_value(plan.carrier_cands[0], 4, "kept candidates");
 
     plan = tick_feed(model, 1, 0, 0);
     check(plan != null, "CCE-limit plan");
     if (plan == null) return;
     expected = '{0, 1};
-    check_list(plan.kept, expected, "exactly on cce_limit, then no new CCE, kept");
+    check_list(plan.kept_sets(1), expected, "exactly on cce_limit, then no new CCE, kept");
     expected = '{2, 3};
-    check_list(plan.dropped, expected, "one CCE over, and the rest, dropped");
-    check_value(plan.kept_cands, 5, "kept candidates");
-    check_value(plan.kept_cces, 4, "kept CCEs");
+    check_list(plan.dropped_sets(1), expected, "one CCE over, and the rest, dropped");
+    check_value(plan.carrier_cands[1], 5, "kept candidates");
+    check_value(plan.carrier_cces[1], 4, "kept CCEs");
 
     model.drain_check();
     expect_counter(model, 0, CntDroppedSets, 3, "DROPPED_SETS cell 0");
@@ -677,9 +678,9 @@ module tb_model_selftest;
     if (plan == null) return;
     check(plan.common_overflow, "common overflow");
     expected = '{0, 1};
-    check_list(plan.kept, expected, "common sets kept");
+    check_list(plan.kept_sets(2), expected, "common sets kept");
     expected = '{2};
-    check_list(plan.dropped, expected, "user-specific set dropped");
+    check_list(plan.dropped_sets(2), expected, "user-specific set dropped");
     check_value(starts(plan, 0), 16'h1111, "L 1 starts of the common set");
     check_value(starts(plan, 1), (1 << 0) | (1 << 8), "L 2 starts of the common set");
     check(!plan.level_empty && plan.level_empty_maybe, "empty level after the overflow");
@@ -855,7 +856,7 @@ module tb_model_selftest;
     end
     check_value(carrier_starts, ((1 << 14) | (1 << 2)) | (((1 << 2) | (1 << 6) | (1 << 12)) << 16),
                 "starts with Mmax 3 and n_ci 2");
-    check_value(plan.kept_cces, 8, "CCEs over both carriers");
+    check_value(plan.cces.size(), 8, "CCEs over both carriers");
 
     write(model, AddrCellActive, 1);
     plan = tick_feed(model, 0, 0, 2);
@@ -864,6 +865,436 @@ module tb_model_selftest;
     model.drain_check();
     expect_read(model, cell_addr(1, OffCellStatus), 32'h0000_0102, "cell 1 scheduled");
     check_value(model.errors, 0, "cross-carrier test mismatches");
+  endfunction
+
+  function automatic bit [31:0] scheduled_by(int unsigned cell_index, int unsigned n_ci);
+    return {19'd0, 1'b1, 1'b0, 3'(cell_index), 1'b0, 3'(n_ci), 4'd0};
+  endfunction
+
+  // Commits the cells in order and swaps them in with every cell inactive, so the ticks that
+  // carry the commits plan nothing
+  function automatic void swap_in(cal_ref_model model, int unsigned cells[$],
+                                  bit [7:0] active_cells);
+    write(model, AddrCellActive, 0);
+    foreach (cells[i]) begin
+      commit(model, cells[i]);
+      check(tick(model, cells[i], 1023, 0) == null, "swap tick plans nothing");
+    end
+    model.drain_check();
+    write(model, AddrCellActive, active_cells);
+  endfunction
+
+  function automatic void expect_outcome(cal_ref_model model, int unsigned cell_index,
+                                         bit [31:0] last_plan, bit [31:0] last_plan_slot,
+                                         string what);
+    expect_read(model, counter_addr(cell_index, OffLastPlan), last_plan, {"LAST_PLAN ", what});
+    expect_read(model, counter_addr(cell_index, OffLastPlanSlot), last_plan_slot,
+                {"LAST_PLAN_SLOT ", what});
+  endfunction
+
+  function automatic int unsigned carrier_jobs(cal_ref_plan plan, int unsigned carrier);
+    int unsigned n = 0;
+    foreach (plan.jobs[i]) if (plan.jobs[i].carrier == carrier) n++;
+    return n;
+  endfunction
+
+  // Cell 0 schedules cell 1 and both have a candidate limit of 44. Sets 0 to 4 of cell 0 sit on
+  // symbols 0 to 4 of a 64-CCE CORESET with eight L 1 candidates each at CCEs 3 + 8m (Y = 3), so
+  // each carrier has 40 distinct candidates on 40 CCEs, told apart by DCI size 40 and 50. Sets 5
+  // to 9 of cell 0 monitor in odd slots only and bring 40 more with DCI size 41, except set 9,
+  // which repeats set 4. Cell 1 has no sets 5 to 9.
+  function automatic void test_limits_per_cell();
+    cal_ref_model model = flagship();
+    cal_ref_plan plan;
+    int unsigned expected[$];
+    cal_outcome_t outcome;
+    bit [31:0] rdata;
+    bit [31:0] mask;
+
+    cell_settings(model, 0, 3, 40, 1, 1000, 44, 2048);
+    coreset_row(model, 0, 0, 64, 1, 'h100);
+    for (int k = 0; k < 5; k++)
+      every_slot(model, 0, k, set_word0(14'(1 << k), k, 0, 0, 1, 3), 40, 0,
+                 m_word(8, 0, 0, 0, 0));
+    for (int k = 5; k < 9; k++)
+      set_row(model, 0, k, set_word0(14'(1 << (k - 5)), k, 0, 0, 1, 3), 2, 1, 1, 41, 0,
+              m_word(8, 0, 0, 0, 0));
+    set_row(model, 0, 9, set_word0(14'h10, 9, 0, 0, 1, 3), 2, 1, 1, 40, 0, m_word(8, 0, 0, 0, 0));
+    cell_settings(model, 1, 3, 41, 1, 1000, 44, 2048);
+    coreset_row(model, 1, 0, 64, 1, 'h101);
+    write(model, cell_addr(1, OffScheduling), scheduled_by(0, 0));
+    for (int k = 0; k < 5; k++)
+      every_slot(model, 1, k, set_word0(1, k, 0, 0, 0, 3), 50, 0, m_word(8, 0, 0, 0, 0));
+    swap_in(model, '{0, 1}, 8'h03);
+    expect_outcome(model, 0, 0, 0, "cell 0 before any plan");
+
+    // frame 1 slot 0: both carriers whole
+    plan = tick(model, 0, 1, 0);
+    check(plan != null, "example plan, even slot");
+    if (plan == null) return;
+    check_value(plan.taking_part, 8'h03, "both carriers take part");
+    check_value(plan.jobs.size(), 80, "80 jobs");
+    check_value(plan.cces.size(), 40, "40 CE requests");
+    check_value(carrier_jobs(plan, 1), 40, "40 jobs of carrier 1");
+    foreach (plan.jobs[i])
+      check(plan.jobs[i].level == 0 && plan.jobs[i].start % 8 == 3, "L 1 starts at 3 + 8m");
+    check_value(model.outcome_count[1], 1, "one outcome of cell 1");
+    check(!model.outcome_settled(1), "outcome of cell 1 open while the plan runs");
+    void'(model.apb(0, 16'(counter_addr(1, OffLastPlan)), '0, '0, rdata, mask));
+    check_value(mask, 0, "LAST_PLAN not compared while the plan runs");
+    feed(model, plan);
+    check(model.outcome_settled(1), "outcome settled once the plan is complete");
+    check(!model.outcome_settled(1, now + 16), "registers may lag 16 cycles behind");
+    check(model.outcome_settled(1, now + 17), "and no more");
+    expect_outcome(model, 0, 32'h0028_0028, 32'h8001_0000, "cell 0, 40 of 40 kept");
+    expect_outcome(model, 1, 32'h0028_0028, 32'h8001_0000, "cell 1, 40 of 40 kept");
+
+    // frame 1 slot 1: cell 0 has 80 and drops from set 5 on, set 9 too though it adds nothing
+    plan = tick_feed(model, 0, 1, 1);
+    check(plan != null, "example plan, odd slot");
+    if (plan == null) return;
+    expected = '{0, 1, 2, 3, 4};
+    check_list(plan.kept_sets(0), expected, "cell 0 keeps sets 0 to 4");
+    check_list(plan.kept_sets(1), expected, "cell 1 keeps sets 0 to 4");
+    expected = '{5, 6, 7, 8, 9};
+    check_list(plan.dropped_sets(0), expected, "cell 0 drops the suffix from set 5");
+    check_value(plan.rolled_back, 8'h01, "set 5 of cell 0 rolled back");
+    check_value(plan.jobs.size(), 80, "the same 80 jobs");
+    model.drain_check();
+    expect_outcome(model, 0, 32'h5028_0028, 32'h8001_0001, "cell 0, five parts dropped");
+    expect_outcome(model, 1, 32'h0028_0028, 32'h8001_0001, "cell 1 whole");
+    expect_counter(model, 0, CntKeptCandidates, 80, "KEPT_CANDIDATES cell 0");
+    expect_counter(model, 1, CntKeptCandidates, 80, "KEPT_CANDIDATES cell 1");
+    expect_counter(model, 0, CntDroppedSets, 5, "DROPPED_SETS cell 0");
+    expect_counter(model, 1, CntDroppedSets, 0, "DROPPED_SETS cell 1");
+    expect_counter(model, 0, CntJobs, 160, "JOBS go to the cell of the plan");
+    expect_counter(model, 1, CntJobs, 0, "no JOBS for the scheduled cell");
+    expect_counter(model, 0, CntCeRequests, 80, "CE_REQUESTS cell 0");
+    expect_counter(model, 0, CntPlannedSlots, 2, "PLANNED_SLOTS cell 0");
+    expect_counter(model, 1, CntPlannedSlots, 0, "PLANNED_SLOTS cell 1");
+    expect_read(model, counter_addr(0, OffCellEvents), 32'h2, "set_dropped of cell 0");
+    expect_read(model, counter_addr(1, OffCellEvents), 32'h0, "no event of cell 1");
+
+    // outcome records: cell 0 then cell 1 for each plan
+    check_value(model.outcomes.size(), 4, "four outcome records");
+    check_value(model.outcome_count[0], 2, "two outcomes of cell 0");
+    if (model.outcomes.size() == 4) begin
+      outcome = model.outcomes[2];
+      check(outcome.carrier == 0 && outcome.cell_index == 0 && outcome.slot == 1 &&
+            outcome.frame == 1 && outcome.last_plan == 32'h5028_0028 &&
+            outcome.last_plan_slot == 32'h8001_0001, "third record is cell 0 of the odd slot");
+      outcome = model.outcomes[3];
+      check(outcome.carrier == 1 && outcome.last_plan == 32'h0028_0028, "fourth is cell 1");
+    end
+    outcome = model.expected_outcome(1);
+    check(outcome.last_plan == 32'h0028_0028 && outcome.last_plan_slot == 32'h8001_0001,
+          "expected_outcome of cell 1");
+    check_value(model.stat_drop_plans, 1, "one plan with a drop");
+    check_value(model.stat_scheduled_drop_plans, 0, "none on a scheduled carrier");
+    check_value(model.stat_rollback_plans, 1, "one plan with a rollback");
+    check_value(model.errors, 0, "limits-per-cell test mismatches");
+  endfunction
+
+  // N = 16, L = 8, M = 2 and DCI sizes 40 and 44 for carriers 0 and 1 with n_ci 0 and 1. With Y
+  // = 6, carrier 0 starts at 8 ((6 + m) mod 2) = 0, 8 and carrier 1 at 8 ((7 + m) mod 2) = 8, 0,
+  // four monitored candidates each on 16 CCEs. Cell 1's limit of 3 drops its part, and its limit
+  // of 4 keeps it, with the same four jobs and 16 CE requests.
+  function automatic void test_hidden_drop();
+    for (int limit = 3; limit <= 4; limit++) begin
+      cal_ref_model model = flagship();
+      cal_ref_plan plan;
+      plain_cell(model, 0, 6);
+      every_slot(model, 0, 0, set_word0(1, 0, 0, 0, 1, 3), 40, 44, m_word(0, 0, 0, 2, 0));
+      plain_cell(model, 1, 6, limit, 2048);
+      write(model, cell_addr(1, OffScheduling), scheduled_by(0, 1));
+      every_slot(model, 1, 0, set_word0(1, 0, 0, 0, 0, 3), 40, 44, m_word(0, 0, 0, 2, 0));
+      swap_in(model, '{0, 1}, 8'h03);
+      plan = tick_feed(model, 0, 0, 0);
+      check(plan != null, "hidden-drop plan");
+      if (plan == null) return;
+      check_value(plan.jobs.size(), 4, $sformatf("limit %0d: four jobs", limit));
+      check_value(plan.cces.size(), 16, $sformatf("limit %0d: 16 CE requests", limit));
+      check_value(starts(plan, 3), (1 << 0) | (1 << 8), $sformatf("limit %0d: starts", limit));
+      check_value(carrier_jobs(plan, 0), 4, $sformatf("limit %0d: jobs of carrier 0", limit));
+      model.drain_check();
+      expect_read(model, counter_addr(0, OffLastPlan), 32'h0010_0004,
+                  $sformatf("limit %0d: LAST_PLAN cell 0", limit));
+      expect_read(model, counter_addr(1, OffLastPlan), limit == 3 ? 32'h1000_0000 : 32'h0010_0004,
+                  $sformatf("limit %0d: LAST_PLAN cell 1", limit));
+      expect_read(model, counter_addr(1, OffLastPlanSlot), 32'h8000_0000,
+                  $sformatf("limit %0d: LAST_PLAN_SLOT cell 1", limit));
+      expect_counter(model, 1, CntDroppedSets, limit == 3 ? 1 : 0,
+                     $sformatf("limit %0d: DROPPED_SETS cell 1", limit));
+      expect_counter(model, 1, CntKeptCandidates, limit == 3 ? 0 : 4,
+                     $sformatf("limit %0d: KEPT_CANDIDATES cell 1", limit));
+      expect_counter(model, 0, CntDroppedSets, 0, $sformatf("limit %0d: cell 0 drops", limit));
+      expect_read(model, counter_addr(1, OffCellEvents), limit == 3 ? 32'h2 : 32'h0,
+                  $sformatf("limit %0d: events of cell 1", limit));
+      check_value(model.stat_scheduled_drop_plans, limit == 3,
+                  $sformatf("limit %0d: drop on a scheduled carrier", limit));
+      check_value(model.errors, 0, $sformatf("limit %0d: hidden-drop mismatches", limit));
+    end
+  endfunction
+
+  // Reduced build, limit 44. Sets 0 to 4 give 40 distinct candidates in every slot. Set 5 adds
+  // eight L 1 candidates and two L 2 candidates in odd slots, 50 in all, so it is dropped there
+  // although only 10 of them are new since the slot before.
+  function automatic void test_reduced_consecutive();
+    cal_ref_model model = reduced_build();
+    cal_ref_plan plan;
+    cell_settings(model, 0, 3, 40, 1, 1000, 44, 2048);
+    coreset_row(model, 0, 0, 64, 1, 'h100);
+    for (int k = 0; k < 5; k++)
+      every_slot(model, 0, k, set_word0(14'(1 << k), k, 0, 0, 1, 3), 40, 0,
+                 m_word(8, 0, 0, 0, 0));
+    set_row(model, 0, 5, set_word0(14'h20, 5, 0, 0, 1, 3), 2, 1, 1, 40, 0, m_word(8, 2, 0, 0, 0));
+    swap_in(model, '{0}, 8'h01);
+
+    plan = tick_feed(model, 0, 3, 0);
+    check(plan != null && plan.jobs.size() == 40, "slot 0: 40 jobs");
+    model.drain_check();
+    expect_outcome(model, 0, 32'h0028_0028, 32'h8003_0000, "reduced slot 0");
+    plan = tick_feed(model, 0, 3, 1);
+    check(plan != null && plan.jobs.size() == 40 && plan.dropped_sets(0).size() == 1,
+          "slot 1: set 5 dropped");
+    model.drain_check();
+    expect_outcome(model, 0, 32'h1028_0028, 32'h8003_0001, "reduced slot 1, 50 against 44");
+    plan = tick_feed(model, 0, 3, 2);
+    model.drain_check();
+    expect_outcome(model, 0, 32'h0028_0028, 32'h8003_0002, "reduced slot 2");
+    expect_counter(model, 0, CntKeptCandidates, 120, "KEPT_CANDIDATES reduced");
+    expect_counter(model, 0, CntDroppedSets, 1, "DROPPED_SETS reduced");
+
+    // set 5 alone fits in a slot of its own: starts 6 and 38 at L 2, 12 new CCEs
+    write(model, cell_addr(0, OffSetRows), 0);
+    for (int k = 1; k < 5; k++) write(model, cell_addr(0, OffSetRows + 'h10 * k), 0);
+    commit(model, 0);
+    plan = tick_feed(model, 0, 3, 3);
+    check(plan != null && plan.jobs.size() == 10, "set 5 alone");
+    if (plan != null)
+      foreach (plan.jobs[i])
+        if (plan.jobs[i].level == 1)
+          check(plan.jobs[i].start inside {6, 38}, "set 5 at L 2 starts at 6 and 38");
+    model.drain_check();
+    expect_outcome(model, 0, 32'h000C_000A, 32'h8003_0003, "set 5 alone, 10 candidates");
+    check_value(model.errors, 0, "reduced consecutive-slot mismatches");
+  endfunction
+
+  // Cell 0 schedules cell 1, both with a candidate limit of 44 (Y = 3, N = 64). Common set 0 puts
+  // eight L 1 candidates at 8m on symbols 0 to 4, and common set 1 on symbol 5 adds eight more
+  // and two at L 2 (starts 0 and 32, new CCEs 1 and 33): 50 candidates on 50 CCEs, a common
+  // overflow. User-specific sets 2 to 6 on symbols 0 to 4 are dropped for cell 0 without a
+  // trial, and cell 1 keeps all five, 40 candidates at 3 + 8m with DCI size 50.
+  function automatic void test_overflow_with_carrier();
+    cal_ref_model model = flagship();
+    cal_ref_plan plan;
+    int unsigned expected[$];
+    cell_settings(model, 0, 3, 40, 1, 1000, 44, 2048);
+    coreset_row(model, 0, 0, 64, 1, 'h100);
+    every_slot(model, 0, 0, set_word0(14'h1F, 0, 0, 1, 0, 3), 40, 0, m_word(8, 0, 0, 0, 0));
+    every_slot(model, 0, 1, set_word0(14'h20, 0, 0, 1, 0, 3), 40, 0, m_word(8, 2, 0, 0, 0));
+    for (int k = 2; k < 7; k++)
+      every_slot(model, 0, k, set_word0(14'(1 << (k - 2)), k, 0, 0, 1, 3), 40, 0,
+                 m_word(8, 0, 0, 0, 0));
+    cell_settings(model, 1, 3, 41, 1, 1000, 44, 2048);
+    coreset_row(model, 1, 0, 64, 1, 'h101);
+    write(model, cell_addr(1, OffScheduling), scheduled_by(0, 0));
+    for (int k = 2; k < 7; k++)
+      every_slot(model, 1, k, set_word0(1, k, 0, 0, 0, 3), 50, 0, m_word(8, 0, 0, 0, 0));
+    swap_in(model, '{0, 1}, 8'h03);
+
+    plan = tick_feed(model, 0, 0, 4);
+    check(plan != null, "overflow plan");
+    if (plan == null) return;
+    check(plan.common_overflow, "common overflow");
+    expected = '{0, 1};
+    check_list(plan.kept_sets(0), expected, "cell 0 keeps its common sets");
+    expected = '{2, 3, 4, 5, 6};
+    check_list(plan.dropped_sets(0), expected, "and drops every user-specific set");
+    check_list(plan.kept_sets(1), expected, "cell 1 keeps all of its sets");
+    check_value(plan.rolled_back, 0, "no trial failed");
+    check_value(plan.jobs.size(), 90, "50 common and 40 carrier 1 jobs");
+    check_value(plan.cces.size(), 90, "90 CE requests");
+    check_value(carrier_jobs(plan, 1), 40, "jobs of carrier 1");
+    model.drain_check();
+    expect_outcome(model, 0, 32'h5032_0032, 32'h8000_0004, "cell 0 over its limits");
+    expect_outcome(model, 1, 32'h0028_0028, 32'h8000_0004, "cell 1 whole");
+    expect_counter(model, 0, CntCommonOverflows, 1, "COMMON_OVERFLOWS cell 0");
+    expect_counter(model, 1, CntCommonOverflows, 0, "COMMON_OVERFLOWS cell 1");
+    expect_counter(model, 0, CntDroppedSets, 5, "DROPPED_SETS cell 0");
+    expect_counter(model, 1, CntDroppedSets, 0, "DROPPED_SETS cell 1");
+    expect_counter(model, 0, CntKeptCandidates, 50, "KEPT_CANDIDATES cell 0");
+    expect_counter(model, 1, CntKeptCandidates, 40, "KEPT_CANDIDATES cell 1");
+    expect_read(model, counter_addr(0, OffCellEvents), 32'h3, "overflow and drop of cell 0");
+    expect_read(model, counter_addr(1, OffCellEvents), 32'h0, "no event of cell 1");
+    expect_read(model, AddrIrqStatus, 32'h4, "common_overflow interrupt");
+    check_value(model.stat_overflow_plans, 1, "one plan with a common overflow");
+    check_value(model.stat_rollback_plans, 0, "no rollback");
+    check_value(model.errors, 0, "overflow-with-carrier mismatches");
+  endfunction
+
+  // Cell 1 has zero limits. Its part of set 2 has no candidates (M all 0) and is kept, its parts
+  // of sets 3 and 4 are dropped. Cell 0 keeps two candidates in each of sets 2 to 4 at 5 and 13.
+  function automatic void test_zero_limits_scheduled();
+    cal_ref_model model = flagship();
+    cal_ref_plan plan;
+    int unsigned expected[$];
+    plain_cell(model, 0, 5);
+    for (int k = 2; k < 5; k++)
+      every_slot(model, 0, k, set_word0(14'(1 << (k - 2)), k - 2, 0, 0, 1, 3), 40, 0,
+                 m_word(2, 0, 0, 0, 0));
+    plain_cell(model, 1, 5, 0, 0);
+    write(model, cell_addr(1, OffScheduling), scheduled_by(0, 0));
+    every_slot(model, 1, 2, set_word0(1, 0, 0, 0, 0, 3), 50, 0, m_word(0, 0, 0, 0, 0));
+    for (int k = 3; k < 5; k++)
+      every_slot(model, 1, k, set_word0(1, k, 0, 0, 0, 3), 50, 0, m_word(2, 0, 0, 0, 0));
+    swap_in(model, '{0, 1}, 8'h03);
+
+    plan = tick_feed(model, 0, 0, 0);
+    check(plan != null, "zero-limit plan");
+    if (plan == null) return;
+    check_value(plan.jobs.size(), 6, "six jobs of cell 0");
+    check_value(carrier_jobs(plan, 1), 0, "no job of carrier 1");
+    check_value(starts(plan, 0), (1 << 5) | (1 << 13), "starts 5 and 13");
+    expected = '{2};
+    check_list(plan.kept_sets(1), expected, "an empty part fits zero limits");
+    expected = '{3, 4};
+    check_list(plan.dropped_sets(1), expected, "the rest of cell 1 dropped");
+    check_value(plan.rolled_back, 8'h02, "set 3 of cell 1 rolled back");
+    model.drain_check();
+    expect_outcome(model, 0, 32'h0006_0006, 32'h8000_0000, "cell 0");
+    expect_outcome(model, 1, 32'h2000_0000, 32'h8000_0000, "cell 1 with zero limits");
+    expect_counter(model, 1, CntDroppedSets, 2, "DROPPED_SETS cell 1");
+    expect_counter(model, 1, CntKeptCandidates, 0, "KEPT_CANDIDATES cell 1");
+    expect_read(model, counter_addr(1, OffCellEvents), 32'h2, "set_dropped of cell 1");
+    expect_read(model, counter_addr(0, OffCellEvents), 32'h0, "no event of cell 0");
+    expect_read(model, AddrIrqStatus, 32'h0, "no interrupt");
+
+    // cell 1 inactive: it takes no part, and its registers keep the last outcome
+    write(model, AddrCellActive, 8'h01);
+    plan = tick_feed(model, 0, 0, 1);
+    check(plan != null && plan.taking_part == 8'h01, "cell 1 inactive takes no part");
+    model.drain_check();
+    expect_outcome(model, 1, 32'h2000_0000, 32'h8000_0000, "cell 1 kept");
+    expect_outcome(model, 0, 32'h0006_0006, 32'h8000_0001, "cell 0 again");
+    check_value(model.errors, 0, "zero-limit mismatches");
+  endfunction
+
+  // Generation is carrier-major. Cell 0's set 0 (prio 0) has one L 1 candidate per carrier, at 5
+  // for cell 0 and at 9 for cell 1 (n_ci 4). Cell 0's set 1 (prio 1) has four, at 5, 9, 13 and
+  // 1. The job at 9 is first produced by set 1 of carrier 0, before carrier 1's set 0.
+  function automatic void test_generation_order();
+    cal_ref_model model = flagship();
+    cal_ref_plan plan;
+    plain_cell(model, 0, 5);
+    every_slot(model, 0, 0, set_word0(1, 0, 0, 0, 1, 3), 40, 0, m_word(1, 0, 0, 0, 0));
+    every_slot(model, 0, 1, set_word0(1, 1, 0, 0, 1, 3), 40, 0, m_word(4, 0, 0, 0, 0));
+    plain_cell(model, 1, 5);
+    write(model, cell_addr(1, OffScheduling), scheduled_by(0, 4));
+    every_slot(model, 1, 0, set_word0(1, 0, 0, 0, 0, 3), 40, 0, m_word(1, 0, 0, 0, 0));
+    swap_in(model, '{0, 1}, 8'h03);
+
+    plan = tick_feed(model, 0, 0, 0);
+    check(plan != null && plan.jobs.size() == 4, "four jobs");
+    if (plan == null) return;
+    foreach (plan.jobs[i]) begin
+      case (plan.jobs[i].start)
+        5: check(plan.jobs[i].set == 0 && plan.jobs[i].carrier == 0, "start 5 from set 0");
+        9, 13, 1: check(plan.jobs[i].set == 1 && plan.jobs[i].carrier == 0,
+                        $sformatf("start %0d from set 1 of carrier 0", plan.jobs[i].start));
+        default: check(0, $sformatf("unexpected start %0d", plan.jobs[i].start));
+      endcase
+    end
+    model.drain_check();
+    expect_outcome(model, 0, 32'h0004_0004, 32'h8000_0000, "cell 0, the duplicate counted once");
+    expect_outcome(model, 1, 32'h0001_0001, 32'h8000_0000, "cell 1 counts its own candidate");
+    check_value(model.errors, 0, "generation-order mismatches");
+  endfunction
+
+  // Lateness is measured on each plan's own beats and exactly, however long the wait
+  function automatic void test_lateness();
+    cal_ref_model model = flagship();
+    cal_ref_plan first;
+    cal_ref_plan second;
+    plain_cell(model, 0, 5);
+    every_slot(model, 0, 0, set_word0(1, 0, 0, 0, 1, 3), 40, 0, m_word(2, 0, 0, 0, 0));
+    plain_cell(model, 1, 6);
+    every_slot(model, 1, 0, set_word0(1, 0, 0, 0, 1, 3), 40, 0, m_word(2, 0, 0, 0, 0));
+    write(model, AddrCellActive, 3);
+    commit(model, 0);
+    commit(model, 1);
+    write(model, AddrDeadline, 100);
+
+    // the older plan's last job waits on lane 0 while the newer one completes on lane 1
+    first = tick(model, 0, 0, 0);
+    second = tick(model, 1, 0, 0);
+    if (first == null || second == null) begin
+      check(0, "lateness plans");
+      return;
+    end
+    feed_ce(model, first);
+    feed_ce(model, second);
+    now++;
+    model.job(now, 0, job_data(model, first.jobs[0], new_id(model, 0)), 0);
+    now++;
+    model.job(now, 1, job_data(model, second.jobs[0], new_id(model, 1)), 0);
+    now++;
+    model.job(now, 1, job_data(model, second.jobs[1], new_id(model, 1)), 1);
+    now += 200;
+    model.job(now, 0, job_data(model, first.jobs[1], new_id(model, 0)), 1);
+    check_value(model.pending_plans(), 0, "both plans complete");
+    expect_counter(model, 0, CntLatePlans, 1, "older plan late");
+    expect_counter(model, 1, CntLatePlans, 0, "newer plan on time on its own beats");
+
+    // 2^16 + 10 cycles is late against a DEADLINE of 65535
+    write(model, AddrDeadline, 65535);
+    first = tick(model, 0, 0, 1);
+    if (first == null) return;
+    feed_ce(model, first);
+    now += 65536;
+    feed_jobs(model, first);
+    expect_counter(model, 0, CntLatePlans, 2, "a wait past 2^16 cycles is late");
+    check_value(model.errors, 0, "lateness mismatches");
+  endfunction
+
+  // skip_delay 2 goes to 0 with the commit carried by the tick of slot 1. The result after that
+  // tick still uses 2, so its skip of 3 slots starts at slot 1 + 1 + 2 = 4. Results after the
+  // tick of slot 7 use 0, so a skip there starts at slot 8.
+  function automatic void test_feedback_commit();
+    cal_ref_model model = flagship();
+    cal_ref_plan plan;
+    bit [31:0] rdata;
+    bit [31:0] mask;
+    int unsigned hazards;
+    group_cell(model, 32'h0000_0020, 2'b11, 2'b11);
+    void'(tick_feed(model, 0, 0, 0));
+    write(model, cell_addr(0, OffDelays), 32'h0000_0000);
+    commit(model, 0);
+    void'(tick_feed(model, 0, 0, 1));
+    result(model, issued[issued.size()-1], 0, 1, IndSkip0);
+    for (int s = 2; s < 12; s++) begin
+      plan = tick_feed(model, 0, s / 10, s % 10);
+      if (s == 7) result(model, issued[issued.size()-1], 0, 1, IndSkip0);
+      if (s inside {[4:6], [8:10]}) check_plan_sets(plan, '{0}, $sformatf("slot %0d skipped", s));
+      else check_plan_sets(plan, '{0, 1}, $sformatf("slot %0d monitored", s));
+    end
+    model.drain_check();
+    expect_counter(model, 0, CntSkips, 2, "SKIPS");
+
+    // A swap refused while the cell is inactive leaves its next tick unpredictable when the
+    // refused bank has other delays
+    hazards = model.hazards;
+    write(model, cell_addr(0, OffDelays), 32'h0000_0030);
+    write(model, cell_addr(0, OffScheduling), {19'd0, 1'b1, 1'b0, 3'd0, 8'd0});
+    commit(model, 0);
+    write(model, AddrCellActive, 0);
+    check(tick(model, 0, 2, 0) == null, "inactive carrying tick");
+    void'(tick(model, 0, 2, 1));
+    check_value(model.hazards, hazards + 1, "tick before the refused swap was seen");
+    model.drain_check();
+    void'(model.apb(0, 16'(cell_addr(0, OffCellStatus)), '0, '0, rdata, mask));
+    check_value(rdata & 32'hFF, {4'(RefuseScheduling), 4'b1110}, "refused at the swap");
+    check_value(model.errors, 0, "feedback-commit mismatches");
   endfunction
 
   function automatic void test_calendar();
@@ -1163,7 +1594,7 @@ module tb_model_selftest;
     write(model, AddrDeadline, 100);
     commit(model, 0);
     plan = tick(model, 0, 0, 0);
-    check(plan != null && plan.jobs.size() == 0 && plan.dropped.size() == 1, "all dropped");
+    check(plan != null && plan.jobs.size() == 0 && plan.dropped_sets(0).size() == 1, "all dropped");
     model.drain_check();
     void'(model.apb(0, 16'(counter_addr(0, 4 * CntLatePlans)), '0, '0, rdata, mask));
     check_value(mask, 0, "LATE_PLANS unknown after an untimed empty plan");
@@ -1180,7 +1611,11 @@ module tb_model_selftest;
     write(model, AddrCellActive, 1);
     commit(model, 0);
     void'(tick(model, 0, 0, 0));
+    check(!model.outcome_settled(0), "empty plan not yet known decided");
+    check(!model.outcome_settled(0, now + 4016) && model.outcome_settled(0, now + 4017),
+          "empty plan decided within 4,000 cycles, registers 16 later");
     model.drain_check();
+    check(model.outcome_settled(0), "empty plan decided at the drain");
     expect_counter(model, 0, CntLatePlans, 0, "empty plan on time");
     expect_read(model, counter_addr(0, OffLastPlan), 32'h1000_0000, "LAST_PLAN all dropped");
 
@@ -1336,7 +1771,7 @@ module tb_model_selftest;
 
     // cell 0 schedules cell 1 without drops, cell 2 schedules cell 3 under tight limits
     for (int c = 0; c < 4; c++) begin
-      random_cell(model, c, c < 2 ? 1000 : 40, c < 2 ? 2048 : 80);
+      random_cell(model, c, c < 2 ? 1000 : 16, c < 2 ? 2048 : 40);
       slot[c] = 0;
       frame[c] = 0;
     end
@@ -1354,7 +1789,7 @@ module tb_model_selftest;
       end
     end
 
-    for (int i = 0; i < 400; i++) begin
+    for (int i = 0; i < 600; i++) begin
       cell_index = draw(4);
       slot[cell_index]++;
       if (slot[cell_index] == 10) begin
@@ -1377,8 +1812,13 @@ module tb_model_selftest;
     check_value(model.errors, 0, "random stream mismatches");
     check(plans > 100 && jobs > 1000, $sformatf("random run of %0d plans, %0d jobs", plans, jobs));
     check_value(model.jobs_checked, jobs, "every job checked");
-    check_value(model.counters[0][CntDroppedSets] + model.counters[2][CntDroppedSets] != 0, 1,
-                "drops seen");
+    check(model.stat_drop_plans != 0 && model.stat_scheduled_drop_plans != 0 &&
+          model.stat_rollback_plans != 0, "drops on own and scheduled carriers seen");
+    check_value(model.counters[2][CntDroppedSets] + model.counters[3][CntDroppedSets] != 0, 1,
+                "drops counted for cells 2 and 3");
+    $display("random streams: %0d plans, %0d with drops, %0d on a scheduled carrier, %0d %s",
+             model.stat_plans, model.stat_drop_plans, model.stat_scheduled_drop_plans,
+             model.stat_rollback_plans, "rolled back");
     $display("random streams: %0d plans, %0d jobs, %0d CE requests, %0d switches, %0d skips",
              plans, jobs, model.ce_checked,
              model.counters[0][CntSwitches] + model.counters[2][CntSwitches],
@@ -1403,6 +1843,14 @@ module tb_model_selftest;
     test_switch_and_fallback();
     test_skip();
     test_cross_carrier();
+    test_limits_per_cell();
+    test_hidden_drop();
+    test_reduced_consecutive();
+    test_overflow_with_carrier();
+    test_zero_limits_scheduled();
+    test_generation_order();
+    test_lateness();
+    test_feedback_commit();
     test_calendar();
     test_results();
     test_scoreboard();

@@ -1,6 +1,7 @@
-# Synthesis and timing of one build for make synth, given as pairs of words (name value)
+# Synthesis and timing of one build or unit for make synth and make pnr, given as pairs of words
+# (name value)
 
-set options [dict create lefs {} dont_use {} threads 1 {*}$argv]
+set options [dict create lefs {} dont_use {} threads 1 parameters {} stages {} {*}$argv]
 foreach key {top files sdc out libs} {
   if {![dict exists $options $key]} {
     error "synth.tcl: no value for $key"
@@ -44,11 +45,19 @@ set_thread_count [dict get $options threads]
 # be checked register by register against it.
 set_design_rules -same_polarity
 set_reset_inputs rst_n
+foreach parameter [dict get $options parameters] {
+  read_rtl -parameter $parameter
+}
 read_rtl -top $top -define CAL_ASAP7_MACROS -define CAL_ASAP7_CELLS -ignore_assertions \
   [read_file_list [dict get $options files]]
 read_sdc [dict get $options sdc]
 
-synthesize
+# A unit built for the layout keeps its stages, which guide the equivalence check
+if {[dict get $options stages] ne ""} {
+  synthesize -stages [dict get $options stages]
+} else {
+  synthesize
+}
 
 write_netlist $out/$top.v
 

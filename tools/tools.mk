@@ -24,3 +24,14 @@ SYNTH_BUILD = $(SYNTH) --run-record $(3)/run.json tools/synth.tcl top $(1) files
 # Log messages that fail make synth: latches, undriven nets and open inputs, several drivers,
 # combinational loops, a clock out of reach, and constraints that failed or left flops untimed
 SYNTH_LOG_STOP = \[(SV-22[67]|SV-248|WIR-00[1-5]|SV-23[23]|SV-249|FLOW-042|SDC-00[236])\]
+
+# Commands of make pnr, which pnr/run.sh completes with its own arguments:
+# synthesis (pairs of words as for tools/synth.tcl), the stock layout flow with the router in place
+# of OpenROAD, the equivalence check of a routed unit, and the simulator for gate-level tests.
+PNR_SYNTH_RUN = $(SYNTH) $(CURDIR)/tools/synth.tcl sdc $(CURDIR)/$(SYN_SDC) libs "$(SYN_LIBS)" \
+  lefs "$(SYN_LEFS)" dont_use "$(SYN_DONT_USE)" threads $(PNR_JOBS)
+PNR_FLOW_RUN = make -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(ROUTER)) \
+  NUM_CORES=$(PNR_JOBS)
+PNR_EQUIV_RUN = $(CURDIR)/tools/equiv.sh
+PNR_EQUIV_LIBS = $(SYN_LIBS)
+GATE_SIM_RUN = $(SIM) sim --timescale 1ns/1ps -nospecify

@@ -43,6 +43,7 @@ test-top:
 
 # RTL line and branch coverage and the test plan's cover points, measured under Verilator because
 # the simulator counts no coverage. The long tests run shortened, see dv/coverage/plusargs.list.
+# Every point of dv/coverage/cover_points.list must be hit.
 coverage:
 	OUT=$(BUILD_DIR)/coverage dv/coverage/run.sh
 
@@ -75,6 +76,19 @@ synth:
 	  sed 's/^/  /' $$out/summary.txt; \
 	done; \
 	exit $$status
+
+# Layout of every unit of both builds at both corners, equivalence of each routed netlist to its
+# RTL, and the gate-level tests of each synthesized build. Runs outside CI. pnr/README.rst has more.
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_JOBS ?= 3
+PNR_UNITS := cal_cfg_store cal_calendar cal_hash cal_tracker cal_budget cal_emitter cal_feedback
+
+pnr:
+	@PNR_DIR=$(PNR_DIR) PNR_REV=$(PNR_REV) BUILDS="$(BUILDS)" PNR_UNITS="$(PNR_UNITS)" PNR_JOBS=$(PNR_JOBS) \
+	  PNR_SYNTH_RUN='$(PNR_SYNTH_RUN)' PNR_FLOW_RUN='$(PNR_FLOW_RUN)' \
+	  PNR_EQUIV_RUN='$(PNR_EQUIV_RUN)' PNR_EQUIV_LIBS='$(PNR_EQUIV_LIBS)' \
+	  SYNTH_LOG_STOP='$(SYNTH_LOG_STOP)' GATE_SIM_RUN='$(GATE_SIM_RUN)' \
+	  ASAP7_CELL_MODELS='$(ASAP7_CELL_MODELS)' pnr/run.sh
 
 # One-line RTL faults of dv/mutants/mutants.tsv, each run against its test on a copy of the tree.
 # A unit's rows run here once that unit's own tests pass.

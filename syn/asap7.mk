@@ -25,3 +25,7 @@ SYN_LEFS = \
 # The platform's list of cells kept out of synthesis, but for the integrated clock gates,
 # which the clock-gate wrapper instantiates by name
 SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
+# Cell models of the platform for gate-level simulation, with the empty physical cells
+ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
+  $(ASAP7_DIR)/verilog/stdcell/empty.v

@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# Gate-level tests of one synthesized build: run.sh build netlist out
+#
+# Runs from the root of a source tree, which gives the packages and the testbench. GATE_SIM_RUN is the simulator command and ASAP7_CELL_MODELS
+# the cell models, both set by the Makefile. The netlist starts from unknown values, with no
+# random start state, so that both tests see what the cells do from power-up.
+set -u
+build=$1 netlist=$2 out=$3
+here=$(dirname "$(realpath "$0")")
+mkdir -p "$out"
+
+seed=1
+defines=""
+if [ "$build" = reduced ]; then
+  seed=2
+  defines="${SIM_DEFINE:--D}CAL_REDUCED"
+fi
+
+# Packages that the testbench imports, the netlist, the memories and the cells
+files=$out/gate.f
+{
+  grep -E '_pkg\.sv$' "rtl/$build.f"
+  echo "$netlist"
+  echo "$here/cal_macro_models.sv"
+  printf '%s\n' $ASAP7_CELL_MODELS
+} > "$files"
+
+status=0
+
+run() {
+  local name=$1 top=$2
+  shift 2
+  local log=$out/$name.log
+  # shellcheck disable=SC2086
+  if $GATE_SIM_RUN $defines -f "$files" "$@" --top "$top" ${SIM_SEED:?} "$seed" >"$log" 2>&1 \
+     && grep -Eq '^[0-9]+ passed, 0 failed$' "$log"; then
+    echo "PASS gate $build $name"
+  else
+    echo "FAIL gate $build $name ($log)"
+    status=1
+  fi
+}
+
+run smoke_one_cell tb_top -f dv/tb.f +TEST=smoke_one_cell
+run reset_from_x tb_reset "$here/tb_reset.sv"
+
+exit $status

@@ -7,14 +7,18 @@ module cal_formal_cce
     input logic     [OccW-1:0] occasion,
     input logic     [CceW-1:0] cce,
     input logic                plan_start,
+    input logic                carrier_start,
     input logic                cand_fire,
     input cand_t               cand,
+    input logic                cand_take,
+    output logic               local_new,
     input logic                entry_valid,
     input entry_t              entry,
     input logic                undo_fire,
     input undo_t               undo,
     input logic                set_end_valid,
     input set_end_t            set_end,
+    input logic                set_end_carrier,
     input logic                set_kept,
     input logic                snap_take,
     input logic                replay_end,
@@ -42,7 +46,8 @@ module cal_formal_cce
   );
   assign in_undo = undo_fire && undo.occasion == occasion && covers(undo.start, undo.cce_delta);
 
-  logic [NumSets-1:0] cand_sets;
+  logic [1:0][NumSets-1:0] cand_sets;
+  logic local_seen;
   logic written;
   logic snap;
 
@@ -57,7 +62,7 @@ module cal_formal_cce
         written   <= 1'b0;
       end else begin
         if (in_cand) begin
-          cand_sets[cand.set] <= 1'b1;
+          cand_sets[cand.carrier[0]][cand.set] <= 1'b1;
         end
         if (in_entry) begin
           written <= 1'b1;
@@ -71,6 +76,19 @@ module cal_formal_cce
     end
   end
 
+  // What the current carrier has monitored so far, as the harness model accepts candidates
+  assign local_new = in_cand && !local_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_seen <= 1'b0;
+    end else if (plan_start || carrier_start) begin
+      local_seen <= 1'b0;
+    end else if (in_cand && cand_take) begin
+      local_seen <= 1'b1;
+    end
+  end
+
   logic new_at_write;
   logic from_own_set;
   logic kept_complete;
@@ -81,8 +99,9 @@ module cal_formal_cce
   logic rollback_exact;
 
   assign new_at_write = !in_entry || !written;
-  assign from_own_set = !in_entry || cand_sets[entry.set];
-  assign kept_complete = !(set_end_valid && set_kept && cand_sets[set_end.set]) || written;
+  assign from_own_set = !in_entry || cand_sets[entry.carrier[0]][entry.set];
+  assign kept_complete = !(set_end_valid && set_kept && cand_sets[set_end_carrier][set_end.set])
+      || written;
   assign undo_written = !in_undo || written;
   assign map_matches = !tracker_idle || tracker_bit == written;
   assign undo_new = !in_undo || !snap;
@@ -107,10 +126,12 @@ module cal_formal_cce
   p4_new_at_write :
   assert property (@(posedge clk) disable iff (!rst_n) in_entry |-> !written);
   p4_from_own_set :
-  assert property (@(posedge clk) disable iff (!rst_n) in_entry |-> cand_sets[entry.set]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_entry |-> cand_sets[entry.carrier[0]][entry.set]);
   p4_kept_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   set_end_valid && set_kept && cand_sets[set_end.set] |-> written);
+                   set_end_valid && set_kept && cand_sets[set_end_carrier][set_end.set]
+                   |-> written);
   p3_undo_written :
   assert property (@(posedge clk) disable iff (!rst_n) in_undo |-> written);
   p3_undo_new :

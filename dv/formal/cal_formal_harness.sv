@@ -1,17 +1,18 @@
 // Budget engine and tracker with models of the store, hash engine and emitter around them
 //
-// The pair is wired as in cal_top. Every choice of the neighbours comes in on a port, so the proof
-// leaves them free and the simulation bench draws them at random. The store answers from a table
-// built from the set and CORESET ports, the hash engine sends any candidates that fit the
-// descriptor it holds, and the emitter takes entries and frees plan contexts when it likes.
+// The pair is wired as in cal_top, with cell 0 scheduling itself and cell 1. Every choice of the
+// neighbours comes in on a port, so the proof leaves them free and the simulation bench draws them
+// at random. The store answers from a table built from the set and CORESET ports, the hash engine
+// sends any candidates that fit the descriptor it holds, and the emitter takes entries and frees
+// plan contexts when it likes.
 module cal_formal_harness
   import cal_pkg::*;
 #(
     parameter cal_cfg_t Cfg = '{
-        NumCells: 1,
+        NumCells: 2,
         NumLanes: 1,
         JobWidth: 64,
-        CrossCarrier: 1'b0,
+        CrossCarrier: 1'b1,
         IdsPerLane: 2048,
         CcesPerOccasion: 16,
         PendingDepth: 16
@@ -26,12 +27,14 @@ module cal_formal_harness
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
-    input logic     [ CandLimitW-1:0]            cand_limit,
-    input logic     [    CceCntW-1:0]            cce_limit,
-    input logic     [NumCoresets-1:0][NCceW-1:0] coreset_n_cce,
-    input set_row_t [    NumSets-1:0]            set_rows,
+    input logic     [          1:0][CandLimitW-1:0] cand_limit,
+    input logic     [          1:0][   CceCntW-1:0] cce_limit,
+    input logic     [NumCoresets-1:0][     NCceW-1:0] coreset_n_cce,
+    input set_row_t [    NumSets-1:0]               set_rows,
+    input logic     [    NumSets-1:0][1:0][DciW-1:0] carrier_sizes,
     input logic                                  plan_go,
     input logic     [    NumSets-1:0]            plan_sets,
+    input logic     [    NumSets-1:0]            plan_sets1,
     input logic                                  row_go,
     input logic                                  desc_go,
     input logic                                  cand_go,
@@ -58,19 +61,26 @@ module cal_formal_harness
   logic [NumSets-1:0] enabled;
   logic [NumSets-1:0] common;
 
+  // Cell 1 is scheduled by cell 0 and has the same set rows but for its DCI sizes
   always_comb begin
     cell_cfg = '0;
-    cell_cfg[0].configured = 1'b1;
-    cell_cfg[0].cand_limit = cand_limit;
-    cell_cfg[0].cce_limit = cce_limit;
+    for (int unsigned index = 0; index < 2; index++) begin
+      cell_cfg[index].configured = 1'b1;
+      cell_cfg[index].cand_limit = cand_limit[index];
+      cell_cfg[index].cce_limit = cce_limit[index];
+    end
+    cell_cfg[1].scheduled = 1'b1;
+    cell_cfg[1].n_ci = CellW'(1);
     set_sum = '0;
     for (int unsigned set = 0; set < NumSets; set++) begin
-      set_sum[0][set].enable = set_rows[set].enable;
-      set_sum[0][set].common = set_rows[set].common;
-      set_sum[0][set].group_mask = set_rows[set].group_mask;
-      set_sum[0][set].prio = set_rows[set].prio;
-      set_sum[0][set].coreset = set_rows[set].coreset;
-      set_sum[0][set].scrambling_class = set_rows[set].scrambling_class;
+      for (int unsigned index = 0; index < 2; index++) begin
+        set_sum[index][set].enable = set_rows[set].enable;
+        set_sum[index][set].common = set_rows[set].common;
+        set_sum[index][set].group_mask = set_rows[set].group_mask;
+        set_sum[index][set].prio = set_rows[set].prio;
+        set_sum[index][set].coreset = set_rows[set].coreset;
+        set_sum[index][set].scrambling_class = set_rows[set].scrambling_class;
+      end
       enabled[set] = set_rows[set].enable;
       common[set] = set_rows[set].common;
     end
@@ -92,7 +102,8 @@ module cal_formal_harness
   logic cand_ready;
   cand_t cand;
   logic plan_start;
-  limits_t limits;
+  logic carrier_start;
+  carrier_start_t carrier_info;
   logic undo_valid;
   logic undo_ready;
   undo_t undo;
@@ -122,7 +133,9 @@ module cal_formal_harness
       .cand_ready   (cand_ready),
       .cand         (cand),
       .plan_start   (plan_start),
-      .limits       (limits),
+      .carrier_start(carrier_start),
+      .carrier_info (carrier_info),
+      .cell_cfg     (cell_cfg),
       .undo_valid   (undo_valid),
       .undo_ready   (undo_ready),
       .undo         (undo),
@@ -153,7 +166,8 @@ module cal_formal_harness
       .desc_ready    (desc_ready),
       .desc          (desc),
       .plan_start    (plan_start),
-      .limits        (limits),
+      .carrier_start (carrier_start),
+      .carrier_info  (carrier_info),
       .undo_valid    (undo_valid),
       .undo_ready    (undo_ready),
       .undo          (undo),
@@ -179,12 +193,15 @@ module cal_formal_harness
   logic [TagW-1:0] free_tag;
   logic [NumContexts-1:0] tag_busy;
   logic [NumSets-1:0] plan_pick;
+  logic [NumSets-1:0] plan_pick1;
   logic plan_load;
   logic accept;
 
+  // MaxPlanSets bounds the parts of a plan, over both carriers
   assign plan_pick = plan_sets & enabled;
-  assign plan_load = !plan_valid && plan_go && !tag_busy[next_tag] && plan_pick != '0
-      && 32'($countones(plan_pick)) <= MaxPlanSets;
+  assign plan_pick1 = plan_sets1 & enabled & ~common;
+  assign plan_load = !plan_valid && plan_go && !tag_busy[next_tag] && (plan_pick | plan_pick1) != '0
+      && 32'($countones(plan_pick)) + 32'($countones(plan_pick1)) <= MaxPlanSets;
   assign accept = plan_valid && plan_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -208,14 +225,17 @@ module cal_formal_harness
       plan <= '0;
       plan.tag <= next_tag;
       plan.carrier_mask[0] <= plan_pick;
+      plan.carrier_mask[1] <= plan_pick1;
     end
   end
 
   // Store: rows exactly RowReadLatency cycles after the handshake
   logic [RowReadLatency-1:0] row_pending;
   logic [RowReadLatency-1:0][RowIdxW-1:0] row_index;
+  logic [RowReadLatency-1:0] row_cell;
   logic [RowIdxW-1:0] rsp_index;
   coreset_row_t rsp_coreset;
+  set_row_t rsp_set;
 
   assign row_req_ready = row_go;
   assign row_rsp_valid = row_pending[RowReadLatency-1];
@@ -231,16 +251,23 @@ module cal_formal_harness
 
   always_ff @(posedge clk) begin
     row_index <= {row_index[RowReadLatency-2:0], row_req.row};
+    row_cell  <= {row_cell[RowReadLatency-2:0], row_req.cell_index[0]};
   end
 
   always_comb begin
+    rsp_set = '0;
     rsp_coreset = '0;
     rsp_coreset.enable = 1'b1;
     if (rsp_index < FirstSetRow) begin
       rsp_coreset.n_cce = coreset_n_cce[rsp_index[CoresetW-1:0]];
       row_rsp = row_rsp_t'(rsp_coreset);
     end else begin
-      row_rsp = row_rsp_t'(set_rows[rsp_index-FirstSetRow]);
+      rsp_set = set_rows[rsp_index-FirstSetRow];
+      if (row_cell[RowReadLatency-1]) begin
+        rsp_set.dci_size0 = carrier_sizes[rsp_index-FirstSetRow][0];
+        rsp_set.dci_size1 = carrier_sizes[rsp_index-FirstSetRow][1];
+      end
+      row_rsp = row_rsp_t'(rsp_set);
     end
   end
 
@@ -325,43 +352,65 @@ module cal_formal_harness
     end
   end
 
-  // Plan bookkeeping
-  logic [CandLimitW-1:0] plan_cand_limit;
-  logic [CceCntW-1:0] plan_cce_limit;
+  // Carrier being decided, from its carrier start on
+  logic cur;
+  logic started_any;
+  logic [1:0] started;
+  logic [2:0] parts_open;
+  logic desc_fire;
+  logic cand_end_fire;
+
+  assign desc_fire = desc_valid && desc_ready;
+  assign cand_end_fire = cand_valid && cand_ready && cand.set_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur <= 1'b0;
+      started_any <= 1'b0;
+      started <= '0;
+      parts_open <= '0;
+    end else begin
+      if (plan_start) begin
+        started_any <= 1'b0;
+        started <= '0;
+      end else if (carrier_start) begin
+        cur <= carrier_info.carrier[0];
+        started_any <= 1'b1;
+        started[carrier_info.carrier[0]] <= 1'b1;
+      end
+      parts_open <= parts_open + 3'(desc_fire && desc.set_last) - 3'(set_end_valid);
+    end
+  end
+
+  // Plan bookkeeping, per carrier
+  logic [1:0][CandLimitW-1:0] plan_cand_limit;
+  logic [1:0][CceCntW-1:0] plan_cce_limit;
   logic [NumSets-1:0] plan_common;
-  logic [NumSets-1:0] plan_user;
-  logic [NumSets-1:0] admitted;
+  logic [1:0][NumSets-1:0] plan_user;
+  logic [1:0][NumSets-1:0] admitted;
   logic common_over;
-  logic dropped;
-  logic replayed;
+  logic [1:0] dropped;
+  logic [1:0] replayed;
   logic any_common_end;
-  logic any_user_end;
+  logic [1:0] any_user_end;
   logic [SetW-1:0] last_common;
-  logic [SetW-1:0] last_prio;
-  logic [CandCntW-1:0] kept_cands;
-  logic [CceCntW-1:0] kept_cces;
-  logic [CandCntW-1:0] trial_cands;
-  logic [CceCntW-1:0] trial_cces;
-  logic [CandCntW-1:0] rolled_cands;
-  logic [CceCntW-1:0] rolled_cces;
-  logic [NumContexts-1:0][NumSets-1:0] allowed;
+  logic [1:0][SetW-1:0] last_prio;
+  logic [1:0][CandCntW-1:0] kept_cands;
+  logic [1:0][CceCntW-1:0] kept_cces;
+  logic [NumContexts-1:0][1:0][NumSets-1:0] allowed;
 
   logic admit;
   logic user_end;
   logic set_kept;
   logic drop_now;
-  logic [CandCntW-1:0] total_cands;
-  logic [CceCntW-1:0] total_cces;
   logic over_limits;
 
   assign admit = u_budget.admit;
   assign user_end = set_end_valid && !set_end.common;
   assign set_kept = set_end.common || admit;
-  assign drop_now = user_end && !admit && !dropped;
-  assign total_cands = kept_cands + rolled_cands + trial_cands;
-  assign total_cces = kept_cces + rolled_cces + trial_cces;
-  assign over_limits = set_end.cand_total > CandCntW'(plan_cand_limit)
-      || set_end.cce_total > plan_cce_limit;
+  assign drop_now = user_end && !admit && !dropped[cur];
+  assign over_limits = set_end.cand_total > CandCntW'(plan_cand_limit[cur])
+      || set_end.cce_total > plan_cce_limit[cur];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -371,53 +420,36 @@ module cal_formal_harness
       plan_user <= '0;
       admitted <= '0;
       common_over <= 1'b0;
-      dropped <= 1'b0;
-      replayed <= 1'b0;
+      dropped <= '0;
+      replayed <= '0;
       any_common_end <= 1'b0;
-      any_user_end <= 1'b0;
+      any_user_end <= '0;
       last_common <= '0;
       last_prio <= '0;
       kept_cands <= '0;
       kept_cces <= '0;
-      trial_cands <= '0;
-      trial_cces <= '0;
-      rolled_cands <= '0;
-      rolled_cces <= '0;
       allowed <= '0;
     end else begin
       if (accept) begin
         plan_cand_limit <= cand_limit;
         plan_cce_limit <= cce_limit;
         plan_common <= plan.carrier_mask[0] & common;
-        plan_user <= plan.carrier_mask[0] & ~common;
+        plan_user[0] <= plan.carrier_mask[0] & ~common;
+        plan_user[1] <= plan.carrier_mask[1];
         admitted <= '0;
         common_over <= 1'b0;
-        dropped <= 1'b0;
-        replayed <= 1'b0;
+        dropped <= '0;
+        replayed <= '0;
         any_common_end <= 1'b0;
-        any_user_end <= 1'b0;
+        any_user_end <= '0;
         kept_cands <= '0;
         kept_cces <= '0;
-        trial_cands <= '0;
-        trial_cces <= '0;
-        rolled_cands <= '0;
-        rolled_cces <= '0;
-        allowed[plan.tag] <= plan.carrier_mask[0] & common;
+        allowed[plan.tag] <= '0;
+        allowed[plan.tag][0] <= plan.carrier_mask[0] & common;
       end else begin
-        if (entry_valid) begin
-          trial_cands <= trial_cands + CandCntW'($countones(entry.vids));
-          trial_cces  <= trial_cces + CceCntW'($countones(entry.cce_delta));
-        end
-        if (set_end_valid) begin
-          trial_cands <= '0;
-          trial_cces  <= '0;
-          if (set_kept) begin
-            kept_cands <= kept_cands + trial_cands;
-            kept_cces  <= kept_cces + trial_cces;
-          end else begin
-            rolled_cands <= rolled_cands + trial_cands;
-            rolled_cces  <= rolled_cces + trial_cces;
-          end
+        if (set_end_valid && set_kept) begin
+          kept_cands[cur] <= set_end.cand_total;
+          kept_cces[cur]  <= set_end.cce_total;
         end
         if (set_end_valid && set_end.common) begin
           common_over <= over_limits;
@@ -425,33 +457,31 @@ module cal_formal_harness
           last_common <= set_end.set;
         end
         if (user_end) begin
-          any_user_end <= 1'b1;
-          last_prio <= set_rows[set_end.set].prio;
+          any_user_end[cur] <= 1'b1;
+          last_prio[cur] <= set_rows[set_end.set].prio;
         end
         if (admit) begin
-          admitted[set_end.set] <= 1'b1;
-          allowed[set_end.tag][set_end.set] <= 1'b1;
+          admitted[cur][set_end.set] <= 1'b1;
+          allowed[set_end.tag][cur][set_end.set] <= 1'b1;
         end
         if (drop_now) begin
-          dropped <= 1'b1;
+          dropped[cur] <= 1'b1;
         end
         if (u_budget.u_pending.replaying) begin
-          replayed <= 1'b1;
+          replayed[cur] <= 1'b1;
         end
       end
     end
   end
 
-  // Tracker state at the start of each set, kept from the start of the set that was dropped
+  // Global view at the start of each part, kept from the start of the part that was dropped
   logic snap_take;
   logic replay_seen;
   logic replay_end;
   logic rollback_open;
   logic rollback_check;
-  logic [CandCntW-1:0] snap_cands;
-  logic [CceCntW-1:0] snap_cces;
 
-  assign snap_take = plan_start || (set_end_valid && !dropped && !drop_now);
+  assign snap_take = plan_start || carrier_start || (set_end_valid && !dropped[cur] && !drop_now);
   assign replay_end = replay_seen && !u_budget.u_pending.replaying;
   assign rollback_check = rollback_open && !u_budget.u_pending.replaying && tracker_idle;
 
@@ -459,18 +489,12 @@ module cal_formal_harness
     if (!rst_n) begin
       replay_seen <= 1'b0;
       rollback_open <= 1'b0;
-      snap_cands <= '0;
-      snap_cces <= '0;
     end else begin
       replay_seen <= u_budget.u_pending.replaying;
       if (u_budget.u_pending.replaying) begin
         rollback_open <= 1'b1;
       end else if (rollback_check) begin
         rollback_open <= 1'b0;
-      end
-      if (snap_take) begin
-        snap_cands <= plan_start ? '0 : u_tracker.cand_total;
-        snap_cces  <= plan_start ? '0 : u_tracker.cce_total;
       end
     end
   end
@@ -487,6 +511,10 @@ module cal_formal_harness
   // Word and bit of a node variant in the tracker's node table
   localparam int unsigned NodeAddrW = $clog2(MaxOccasions * WordsPerOccasion);
   localparam int unsigned NodeBitW = $clog2(4 * MaxVariants);
+  localparam int unsigned ItemNodesPerOccasion = ItemCces + ItemCces / 2 + ItemCces / 4
+      + ItemCces / 8 + ItemCces / 16;
+  localparam int unsigned ItemNodes = ItemOccasions * ItemNodesPerOccasion * ItemVids;
+  localparam int unsigned ItemCceCount = ItemOccasions * ItemCces;
 
   function automatic logic [NodeAddrW+NodeBitW-1:0] node_place(
       logic [OccW-1:0] occasion, logic [LevelW-1:0] level, logic [CceW-1:0] start,
@@ -505,6 +533,75 @@ module cal_formal_harness
     return {addr, position};
   endfunction
 
+  // Local view model of the carrier: with every item checked, the counts that are new for the
+  // carrier come from the items, and the squash follows the rule on them
+  logic [ItemNodes-1:0] node_new;
+  logic [ItemCceCount-1:0] cce_new;
+  logic [CandCntW-1:0] model_cands;
+  logic [CceCntW-1:0] model_cces;
+  logic model_squash;
+  logic [CandCntW-1:0] cand_new_count;
+  logic [CceCntW-1:0] cce_new_count;
+  logic cand_over;
+  logic cand_take;
+
+  assign cand_new_count = CandCntW'($countones(node_new));
+  assign cce_new_count = CceCntW'($countones(cce_new));
+  assign cand_over = !cand.common && (model_squash
+      || model_cands + cand_new_count > CandCntW'(plan_cand_limit[cur])
+      || model_cces + cce_new_count > plan_cce_limit[cur]);
+  assign cand_take = !cand_over;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_cands <= '0;
+      model_cces <= '0;
+      model_squash <= 1'b0;
+    end else if (carrier_start) begin
+      model_cands <= '0;
+      model_cces <= '0;
+      model_squash <= 1'b0;
+    end else if (cand_fire && !cand.set_end) begin
+      if (cand_over) begin
+        model_squash <= 1'b1;
+      end else begin
+        model_cands <= model_cands + cand_new_count;
+        model_cces  <= model_cces + cce_new_count;
+      end
+    end
+  end
+
+  // Model totals of each set-end marker, in flight until the tracker reports it
+  localparam int unsigned MarkDepth = 4;
+  logic [MarkDepth-1:0][CandCntW+CceCntW+1-1:0] marks;
+  logic [2:0] mark_count;
+  logic [CandCntW-1:0] mark_cands;
+  logic [CceCntW-1:0] mark_cces;
+  logic mark_squash;
+
+  assign {mark_cands, mark_cces, mark_squash} = marks[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_count <= '0;
+    end else begin
+      mark_count <= mark_count + 3'(cand_end_fire) - 3'(set_end_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < MarkDepth; slot++) begin
+      logic [2:0] position;
+      position = mark_count - 3'(set_end_valid);
+      if (set_end_valid && slot + 1 < MarkDepth) begin
+        marks[slot] <= marks[slot+1];
+      end
+      if (cand_end_fire && 3'(slot) == position) begin
+        marks[slot] <= {model_cands, model_cces, model_squash};
+      end
+    end
+  end
+
   if (AllItems) begin : g_all
     for (genvar occasion = 0; occasion < ItemOccasions; occasion++) begin : g_occasion
       for (genvar level = 0; level < NumLevels; level++) begin : g_level
@@ -515,6 +612,9 @@ module cal_formal_harness
             localparam logic [NodeAddrW+NodeBitW-1:0] Place = node_place(
                 OccW'(occasion), LevelW'(level), CceW'(start), VidW'(vid)
             );
+            localparam int unsigned Index = (occasion * ItemNodesPerOccasion + (start >> level)
+                + (level > 0 ? ItemCces : 0) + (level > 1 ? ItemCces / 2 : 0)
+                + (level > 2 ? ItemCces / 4 : 0) + (level > 3 ? ItemCces / 8 : 0)) * ItemVids + vid;
             logic tracker_bit;
 
             assign tracker_bit = u_tracker.node_valid[Place[NodeAddrW+NodeBitW-1:NodeBitW]]
@@ -522,55 +622,63 @@ module cal_formal_harness
                 [Place[NodeBitW-1:0]];
 
             cal_formal_node u_node (
-                .clk           (clk),
-                .rst_n         (rst_n),
-                .occasion      (OccW'(occasion)),
-                .level         (LevelW'(level)),
-                .start         (CceW'(start)),
-                .vid           (VidW'(vid)),
-                .plan_start    (plan_start),
-                .cand_fire     (cand_fire),
-                .cand          (cand),
-                .entry_valid   (entry_valid),
-                .entry         (entry),
-                .undo_fire     (undo_fire),
-                .undo          (undo),
-                .set_end_valid (set_end_valid),
-                .set_end       (set_end),
-                .set_kept      (set_kept),
-                .snap_take     (snap_take),
-                .replay_end    (replay_end),
-                .rollback_check(rollback_check),
-                .tracker_idle  (tracker_idle),
-                .quiet         (quiet),
-                .pend_fire     (pend_fire),
-                .pend          (pend),
-                .tracker_bit   (tracker_bit)
+                .clk            (clk),
+                .rst_n          (rst_n),
+                .occasion       (OccW'(occasion)),
+                .level          (LevelW'(level)),
+                .start          (CceW'(start)),
+                .vid            (VidW'(vid)),
+                .plan_start     (plan_start),
+                .carrier_start  (carrier_start),
+                .cand_fire      (cand_fire),
+                .cand           (cand),
+                .cand_take      (cand_take),
+                .local_new      (node_new[Index]),
+                .entry_valid    (entry_valid),
+                .entry          (entry),
+                .undo_fire      (undo_fire),
+                .undo           (undo),
+                .set_end_valid  (set_end_valid),
+                .set_end        (set_end),
+                .set_end_carrier(cur),
+                .set_kept       (set_kept),
+                .snap_take      (snap_take),
+                .replay_end     (replay_end),
+                .rollback_check (rollback_check),
+                .tracker_idle   (tracker_idle),
+                .quiet          (quiet),
+                .pend_fire      (pend_fire),
+                .pend           (pend),
+                .tracker_bit    (tracker_bit)
             );
           end
         end
       end
       for (genvar cce = 0; cce < ItemCces; cce++) begin : g_cce
         cal_formal_cce u_cce (
-            .clk           (clk),
-            .rst_n         (rst_n),
-            .occasion      (OccW'(occasion)),
-            .cce           (CceW'(cce)),
-            .plan_start    (plan_start),
-            .cand_fire     (cand_fire),
-            .cand          (cand),
-            .entry_valid   (entry_valid),
-            .entry         (entry),
-            .undo_fire     (undo_fire),
-            .undo          (undo),
-            .set_end_valid (set_end_valid),
-            .set_end       (set_end),
-            .set_kept      (set_kept),
-            .snap_take     (snap_take),
-            .replay_end    (replay_end),
-            .rollback_check(rollback_check),
-            .tracker_idle  (tracker_idle),
-            .tracker_bit   (u_tracker.bitmap[occasion][0][cce])
+            .clk            (clk),
+            .rst_n          (rst_n),
+            .occasion       (OccW'(occasion)),
+            .cce            (CceW'(cce)),
+            .plan_start     (plan_start),
+            .carrier_start  (carrier_start),
+            .cand_fire      (cand_fire),
+            .cand           (cand),
+            .cand_take      (cand_take),
+            .local_new      (cce_new[occasion*ItemCces+cce]),
+            .entry_valid    (entry_valid),
+            .entry          (entry),
+            .undo_fire      (undo_fire),
+            .undo           (undo),
+            .set_end_valid  (set_end_valid),
+            .set_end        (set_end),
+            .set_end_carrier(cur),
+            .set_kept       (set_kept),
+            .snap_take      (snap_take),
+            .replay_end     (replay_end),
+            .rollback_check (rollback_check),
+            .tracker_idle   (tracker_idle),
+            .tracker_bit    (u_tracker.bitmap[occasion][0][cce])
         );
       end
     end
@@ -578,82 +686,97 @@ module cal_formal_harness
     logic [NodeAddrW-1:0] watch_addr;
     logic [NodeBitW-1:0] watch_bit;
     logic tracker_bit;
+    logic unused_new;
 
     assign {watch_addr, watch_bit} = node_place(
         watch_occasion, watch_level, watch_start, watch_vid
     );
     assign tracker_bit = u_tracker.node_valid[watch_addr]
         && u_tracker.u_nodes.g_flops.memory[watch_addr][watch_bit];
+    assign node_new = '0;
+    assign cce_new = '0;
 
     cal_formal_node u_node (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .occasion      (watch_occasion),
-        .level         (watch_level),
-        .start         (watch_start),
-        .vid           (watch_vid),
-        .plan_start    (plan_start),
-        .cand_fire     (cand_fire),
-        .cand          (cand),
-        .entry_valid   (entry_valid),
-        .entry         (entry),
-        .undo_fire     (undo_fire),
-        .undo          (undo),
-        .set_end_valid (set_end_valid),
-        .set_end       (set_end),
-        .set_kept      (set_kept),
-        .snap_take     (snap_take),
-        .replay_end    (replay_end),
-        .rollback_check(rollback_check),
-        .tracker_idle  (tracker_idle),
-        .quiet         (quiet),
-        .pend_fire     (pend_fire),
-        .pend          (pend),
-        .tracker_bit   (tracker_bit)
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .occasion       (watch_occasion),
+        .level          (watch_level),
+        .start          (watch_start),
+        .vid            (watch_vid),
+        .plan_start     (plan_start),
+        .carrier_start  (carrier_start),
+        .cand_fire      (cand_fire),
+        .cand           (cand),
+        .cand_take      (cand_take),
+        .local_new      (unused_new),
+        .entry_valid    (entry_valid),
+        .entry          (entry),
+        .undo_fire      (undo_fire),
+        .undo           (undo),
+        .set_end_valid  (set_end_valid),
+        .set_end        (set_end),
+        .set_end_carrier(cur),
+        .set_kept       (set_kept),
+        .snap_take      (snap_take),
+        .replay_end     (replay_end),
+        .rollback_check (rollback_check),
+        .tracker_idle   (tracker_idle),
+        .quiet          (quiet),
+        .pend_fire      (pend_fire),
+        .pend           (pend),
+        .tracker_bit    (tracker_bit)
     );
 
     cal_formal_cce u_cce (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .occasion      (watch_occasion),
-        .cce           (watch_cce),
-        .plan_start    (plan_start),
-        .cand_fire     (cand_fire),
-        .cand          (cand),
-        .entry_valid   (entry_valid),
-        .entry         (entry),
-        .undo_fire     (undo_fire),
-        .undo          (undo),
-        .set_end_valid (set_end_valid),
-        .set_end       (set_end),
-        .set_kept      (set_kept),
-        .snap_take     (snap_take),
-        .replay_end    (replay_end),
-        .rollback_check(rollback_check),
-        .tracker_idle  (tracker_idle),
-        .tracker_bit   (u_tracker.bitmap[watch_occasion][0][watch_cce[3:0]])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .occasion       (watch_occasion),
+        .cce            (watch_cce),
+        .plan_start     (plan_start),
+        .carrier_start  (carrier_start),
+        .cand_fire      (cand_fire),
+        .cand           (cand),
+        .cand_take      (cand_take),
+        .local_new      (),
+        .entry_valid    (entry_valid),
+        .entry          (entry),
+        .undo_fire      (undo_fire),
+        .undo           (undo),
+        .set_end_valid  (set_end_valid),
+        .set_end        (set_end),
+        .set_end_carrier(cur),
+        .set_kept       (set_kept),
+        .snap_take      (snap_take),
+        .replay_end     (replay_end),
+        .rollback_check (rollback_check),
+        .tracker_idle   (tracker_idle),
+        .tracker_bit    (u_tracker.bitmap[watch_occasion][0][watch_cce[3:0]])
     );
   end
 
   // Property terms
-  logic [NumSets-1:0] plan_dropped;
+  logic sum_carrier;
+  logic [NumSets-1:0] sum_dropped;
   logic suffix;
   logic in_order;
+  logic carrier_order;
+  logic boundary_waits;
   logic admit_within;
   logic totals_exact;
   logic sum_exact;
   logic sum_within;
   logic sum_drops;
   logic pend_allowed;
-  logic rollback_totals;
   logic replay_matches_drop;
 
+  assign sum_carrier = plan_sum.carrier[0];
+
   always_comb begin
-    plan_dropped = plan_user & ~admitted;
+    sum_dropped = plan_user[sum_carrier] & ~admitted[sum_carrier];
     suffix = 1'b1;
     for (int unsigned kept = 0; kept < NumSets; kept++) begin
       for (int unsigned lost = 0; lost < NumSets; lost++) begin
-        if (admitted[kept] && plan_dropped[lost]
+        if (admitted[sum_carrier][kept] && sum_dropped[lost]
             && set_rows[kept].prio >= set_rows[lost].prio) begin
           suffix = 1'b0;
         end
@@ -662,19 +785,46 @@ module cal_formal_harness
   end
 
   assign in_order = set_end.common
-      ? plan_common[set_end.set] && !any_user_end && (!any_common_end || set_end.set > last_common)
-      : plan_user[set_end.set] && (!any_user_end || set_rows[set_end.set].prio > last_prio);
-  assign admit_within = !common_over && set_end.cand_total <= CandCntW'(plan_cand_limit)
-      && set_end.cce_total <= plan_cce_limit;
-  assign totals_exact = set_end.cand_total == total_cands && set_end.cce_total == total_cces;
-  assign sum_exact = plan_sum.common_overflow == common_over
-      && plan_sum.kept_cands == kept_cands && plan_sum.kept_cces == kept_cces;
-  assign sum_within = common_over || (plan_sum.kept_cands <= CandCntW'(plan_cand_limit)
-      && plan_sum.kept_cces <= plan_cce_limit);
-  assign sum_drops = suffix && 32'(plan_sum.dropped_sets) == $countones(plan_dropped);
-  assign pend_allowed = pend.plan_end || allowed[pend.tag][pend.set];
-  assign rollback_totals = u_tracker.cand_total == snap_cands && u_tracker.cce_total == snap_cces;
-  assign replay_matches_drop = replayed == dropped;
+      ? !cur && plan_common[set_end.set] && !any_user_end[0]
+        && (!any_common_end || set_end.set > last_common)
+      : plan_user[cur][set_end.set]
+        && (!any_user_end[cur] || set_rows[set_end.set].prio > last_prio[cur]);
+  assign carrier_order = carrier_info.cell_index == '0 && carrier_info.carrier < CellW'(2)
+      && (carrier_info.carrier[0]
+          ? !started[1] && (plan_user[1] != '0)
+          : !started_any && (plan_common | plan_user[0]) != '0);
+  assign boundary_waits = tracker_idle && !u_budget.u_pending.replaying && parts_open == '0;
+  assign admit_within = !(!cur && common_over)
+      && set_end.cand_total <= CandCntW'(plan_cand_limit[cur])
+      && set_end.cce_total <= plan_cce_limit[cur];
+  assign totals_exact = !AllItems || (set_end.cand_total == mark_cands
+      && set_end.cce_total == mark_cces
+      && set_end.overflow == (mark_squash || mark_cands > CandCntW'(plan_cand_limit[cur])
+                              || mark_cces > plan_cce_limit[cur]));
+  assign sum_exact = plan_sum.cell_index == '0
+      && plan_sum.common_overflow == (!sum_carrier && common_over)
+      && plan_sum.kept_cands == kept_cands[sum_carrier]
+      && plan_sum.kept_cces == kept_cces[sum_carrier];
+  assign sum_within = (!sum_carrier && common_over)
+      || (plan_sum.kept_cands <= CandCntW'(plan_cand_limit[sum_carrier])
+          && plan_sum.kept_cces <= plan_cce_limit[sum_carrier]);
+  assign sum_drops = suffix && 32'(plan_sum.dropped_sets) == $countones(sum_dropped);
+  assign pend_allowed = pend.plan_end || allowed[pend.tag][pend.carrier[0]][pend.set];
+  assign replay_matches_drop = replayed[cur] == dropped[cur];
+
+  // A carrier ends at the next carrier start or when planning goes idle
+  logic was_planning;
+  logic carrier_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      was_planning <= 1'b0;
+    end else begin
+      was_planning <= !planning_idle;
+    end
+  end
+
+  assign carrier_end = (carrier_start && started_any) || (was_planning && planning_idle);
 
   // Enumerated items must cover every candidate and entry
   logic items_cover;
@@ -697,10 +847,11 @@ module cal_formal_harness
       p1_sum_exact : assert (!plan_sum_valid || sum_exact);
       p1_sum_within : assert (!plan_sum_valid || sum_within);
       p2_in_order : assert (!set_end_valid || in_order);
-      p2_no_admit_after_drop : assert (!admit || !dropped);
+      p2_carrier_order : assert (!carrier_start || carrier_order);
+      p2_no_admit_after_drop : assert (!admit || !dropped[cur]);
       p2_sum_drops : assert (!plan_sum_valid || sum_drops);
-      p3_rollback_totals : assert (!rollback_check || rollback_totals);
-      p3_replay_matches_drop : assert (!plan_sum_valid || replay_matches_drop);
+      p3_boundary_waits : assert (!carrier_start || boundary_waits);
+      p3_replay_matches_drop : assert (!carrier_end || replay_matches_drop);
       p4_pend_allowed : assert (!pend_fire || pend_allowed);
       p4_items_cover : assert (items_cover);
     end
@@ -716,43 +867,95 @@ module cal_formal_harness
   assert property (@(posedge clk) disable iff (!rst_n) plan_sum_valid |-> sum_within);
   p2_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) set_end_valid |-> in_order);
+  p2_carrier_order :
+  assert property (@(posedge clk) disable iff (!rst_n) carrier_start |-> carrier_order);
   p2_no_admit_after_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) admit |-> !dropped);
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> !dropped[cur]);
   p2_sum_drops :
   assert property (@(posedge clk) disable iff (!rst_n) plan_sum_valid |-> sum_drops);
-  p3_rollback_totals :
-  assert property (@(posedge clk) disable iff (!rst_n) rollback_check |-> rollback_totals);
+  p3_boundary_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) carrier_start |-> boundary_waits);
   p3_replay_matches_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) plan_sum_valid |-> replay_matches_drop);
+  assert property (@(posedge clk) disable iff (!rst_n) carrier_end |-> replay_matches_drop);
   p4_pend_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) pend_fire |-> pend_allowed);
   p4_items_cover :
   assert property (@(posedge clk) disable iff (!rst_n) items_cover);
 `endif
 
+  // Strengthening invariants for the induction attempt. The tracker's totals and squash flag
+  // follow the local view model whenever it is idle, the pending list is empty when the budget
+  // engine is idle, and no more parts are open than a plan has.
+  logic totals_follow;
+  logic pending_empty;
+  logic parts_bounded;
+
+  assign totals_follow = !AllItems || !tracker_idle || (u_tracker.cand_total == model_cands
+      && u_tracker.cce_total == model_cces && u_tracker.squash == model_squash);
+  assign pending_empty = !budget_idle || (u_budget.u_pending.write_ptr
+      == u_budget.u_pending.admit_ptr && u_budget.u_pending.admit_ptr
+      == u_budget.u_pending.read_ptr && !u_budget.u_pending.replaying);
+  assign parts_bounded = 32'(parts_open) <= MaxPlanSets && 32'(mark_count) <= MaxPlanSets;
+
+`ifdef FORMAL
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      i_totals_follow : assert (totals_follow);
+      i_pending_empty : assert (pending_empty);
+      i_parts_bounded : assert (parts_bounded);
+    end
+  end
+`else
+  i_totals_follow :
+  assert property (@(posedge clk) disable iff (!rst_n) totals_follow);
+  i_pending_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_empty);
+  i_parts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) parts_bounded);
+`endif
+
   // Events the bounded proofs should reach, shown by the cover tasks
   logic second_plan;
+  logic [1:0] rolled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       second_plan <= 1'b0;
-    end else if (rollback_check) begin
-      second_plan <= 1'b1;
+      rolled <= '0;
+    end else begin
+      if (rollback_check) begin
+        second_plan <= 1'b1;
+      end
+      if (plan_start) begin
+        rolled <= '0;
+      end else if (undo_fire) begin
+        rolled[cur] <= 1'b1;
+      end
     end
   end
 
   c_admit :
   cover property (@(posedge clk) rst_n && admit && set_end.cand_total != '0);
+  c_admit_carrier1 :
+  cover property (@(posedge clk) rst_n && admit && cur && set_end.cand_total != '0);
   c_undo :
   cover property (@(posedge clk) rst_n && undo_fire);
   c_replay_end :
-  cover property (@(posedge clk) rst_n && replay_end && rolled_cands != '0);
+  cover property (@(posedge clk) rst_n && replay_end && rolled[cur]);
   c_rollback :
-  cover property (@(posedge clk) rst_n && rollback_check && rolled_cands != '0);
+  cover property (@(posedge clk) rst_n && rollback_check && rolled[cur]);
+  c_second_carrier :
+  cover property (@(posedge clk) rst_n && carrier_start && started_any);
+  c_carrier_after_rollback :
+  cover property (@(posedge clk) rst_n && carrier_start && rolled[0]);
   c_drop_after_admit :
-  cover property (@(posedge clk) rst_n && plan_sum_valid && admitted != '0 && dropped);
+  cover property (@(posedge clk) rst_n && plan_sum_valid && admitted[sum_carrier] != '0
+                  && dropped[sum_carrier]);
   c_common_overflow :
   cover property (@(posedge clk) rst_n && plan_sum_valid && common_over);
+  c_overflow_other_fits :
+  cover property (@(posedge clk) rst_n && plan_sum_valid && sum_carrier && common_over
+                  && admitted[1] != '0);
   c_second_plan :
   cover property (@(posedge clk) rst_n && second_plan && plan_start);
 
@@ -761,7 +964,8 @@ module cal_formal_harness
   logic cfg_still;
 
   always_comb begin
-    cfg_valid = 32'(cand_limit) + 8 <= Cfg.PendingDepth;
+    cfg_valid = 32'(cand_limit[0]) + 8 <= Cfg.PendingDepth
+        && 32'(cand_limit[1]) + 8 <= Cfg.PendingDepth;
     for (int unsigned coreset = 0; coreset < NumCoresets; coreset++) begin
       cfg_valid &= coreset_n_cce[coreset] != '0 && 32'(coreset_n_cce[coreset]) <= MaxNCce;
     end
@@ -769,7 +973,7 @@ module cal_formal_harness
       if (set_rows[set].enable) begin
         cfg_valid &= 32'(set_rows[set].coreset) < NumCoresets && set_rows[set].symbols != '0
             && 32'($countones(set_rows[set].symbols)) <= MaxSymbols
-            && set_rows[set].dci_size0 != '0;
+            && set_rows[set].dci_size0 != '0 && carrier_sizes[set][0] != '0;
         for (int unsigned level = 0; level < NumLevels; level++) begin
           cfg_valid &= set_rows[set].m[level] <= MW'(8);
         end
@@ -786,8 +990,9 @@ module cal_formal_harness
   // The store changes the tables only at a swap, between plans
   logic cfg_busy;
   logic cfg_hold;
-  logic [CandLimitW-1:0] last_cand_limit;
-  logic [CceCntW-1:0] last_cce_limit;
+  logic [1:0][CandLimitW-1:0] last_cand_limit;
+  logic [1:0][CceCntW-1:0] last_cce_limit;
+  logic [NumSets-1:0][1:0][DciW-1:0] last_sizes;
   logic [NumCoresets-1:0][NCceW-1:0] last_n_cce;
   set_row_t [NumSets-1:0] last_rows;
 
@@ -797,11 +1002,12 @@ module cal_formal_harness
     last_cce_limit <= cce_limit;
     last_n_cce <= coreset_n_cce;
     last_rows <= set_rows;
+    last_sizes <= carrier_sizes;
   end
 
   assign cfg_hold = cfg_busy || plan_valid || !planning_idle;
   assign cfg_still = !cfg_hold || (cand_limit == last_cand_limit && cce_limit == last_cce_limit
-      && coreset_n_cce == last_n_cce && set_rows == last_rows);
+      && coreset_n_cce == last_n_cce && set_rows == last_rows && carrier_sizes == last_sizes);
 
 `ifdef FORMAL
   always_comb begin

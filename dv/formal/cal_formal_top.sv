@@ -10,16 +10,19 @@ module cal_formal_top
     parameter bit          ReadyStore    = 1'b0,
     parameter bit          Eager         = 1'b0,
     parameter bit          AllItems      = 1'b0,
+    parameter bit          SingleSize    = 1'b0,
     parameter int unsigned ItemOccasions = MaxOccasions,
     parameter int unsigned ItemVids      = MaxVariants
 ) (
     input logic                                  clk,
-    input logic     [ CandLimitW-1:0]            cand_limit,
-    input logic     [    CceCntW-1:0]            cce_limit,
-    input logic     [NumCoresets-1:0][NCceW-1:0] coreset_n_cce,
-    input set_row_t [    NumSets-1:0]            set_rows,
+    input logic     [          1:0][CandLimitW-1:0] cand_limit,
+    input logic     [          1:0][   CceCntW-1:0] cce_limit,
+    input logic     [NumCoresets-1:0][     NCceW-1:0] coreset_n_cce,
+    input set_row_t [    NumSets-1:0]               set_rows,
+    input logic     [    NumSets-1:0][1:0][DciW-1:0] carrier_sizes,
     input logic                                  plan_go,
     input logic     [    NumSets-1:0]            plan_sets,
+    input logic     [    NumSets-1:0]            plan_sets1,
     input logic                                  row_go,
     input logic                                  desc_go,
     input logic                                  cand_go,
@@ -45,8 +48,10 @@ module cal_formal_top
 
   // The tables and the watched node and CCE stay put for the whole trace. A swap between plans is
   // left out because it only adds free bits to every step.
-  localparam int unsigned HeldW = CandLimitW + CceCntW + NumCoresets * NCceW + $bits(
+  localparam int unsigned HeldW = 2 * CandLimitW + 2 * CceCntW + NumCoresets * NCceW + $bits(
       set_rows
+  ) + $bits(
+      carrier_sizes
   ) + OccW + LevelW + CceW + VidW + CceW;
 
   logic [HeldW-1:0] held;
@@ -57,6 +62,7 @@ module cal_formal_top
     cce_limit,
     coreset_n_cce,
     set_rows,
+    carrier_sizes,
     watch_occasion,
     watch_level,
     watch_start,
@@ -105,6 +111,15 @@ module cal_formal_top
     end
   end
 
+  // Optionally one DCI size per set and carrier, so that the variants fit the checked items
+  always_comb begin
+    if (SingleSize) begin
+      for (int unsigned set = 0; set < NumSets; set++) begin
+        assume (set_rows[set].dci_size1 == '0 && carrier_sizes[set][1] == '0);
+      end
+    end
+  end
+
   // Optionally the store, hash engine and emitter never stall, and plans and candidates come
   // without gaps. This takes their timing out of the search.
   always_comb begin
@@ -131,8 +146,10 @@ module cal_formal_top
       .cce_limit     (cce_limit),
       .coreset_n_cce (coreset_n_cce),
       .set_rows      (set_rows),
+      .carrier_sizes (carrier_sizes),
       .plan_go       (plan_go),
       .plan_sets     (plan_sets),
+      .plan_sets1    (plan_sets1),
       .row_go        (row_go),
       .desc_go       (desc_go),
       .cand_go       (cand_go),

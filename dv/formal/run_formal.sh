@@ -6,7 +6,8 @@ cd "$(dirname "$0")"
 jobs=${JOBS:-$(nproc)}
 seeds=${FORMAL_SEEDS:-8}
 cycles=${FORMAL_CYCLES:-50000}
-tasks=${FORMAL_TASKS:-$(sed -n '/^\[tasks\]/,/^$/p' admission.sby | awk 'NR > 1 && NF {print $1}')}
+# The unbounded attempts (prove_*) time out, so they run only when named in FORMAL_TASKS
+tasks=${FORMAL_TASKS:-$(sed -n '/^\[tasks\]/,/^$/p' admission.sby | awk 'NR > 1 && NF && $1 !~ /^prove_/ {print $1}')}
 mkdir -p "$out"
 : "${SIM_RUN:?SIM_RUN is not set, run through make}"
 

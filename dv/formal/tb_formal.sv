@@ -14,12 +14,14 @@ module tb_formal;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
-  logic [CandLimitW-1:0] cand_limit;
-  logic [CceCntW-1:0] cce_limit;
+  logic [1:0][CandLimitW-1:0] cand_limit;
+  logic [1:0][CceCntW-1:0] cce_limit;
   logic [NumCoresets-1:0][NCceW-1:0] coreset_n_cce;
   set_row_t [NumSets-1:0] set_rows;
+  logic [NumSets-1:0][1:0][DciW-1:0] carrier_sizes;
   logic plan_go;
   logic [NumSets-1:0] plan_sets;
+  logic [NumSets-1:0] plan_sets1;
   logic row_go;
   logic desc_go;
   logic cand_go;
@@ -41,8 +43,10 @@ module tb_formal;
       .cce_limit     (cce_limit),
       .coreset_n_cce (coreset_n_cce),
       .set_rows      (set_rows),
+      .carrier_sizes (carrier_sizes),
       .plan_go       (plan_go),
       .plan_sets     (plan_sets),
+      .plan_sets1    (plan_sets1),
       .row_go        (row_go),
       .desc_go       (desc_go),
       .cand_go       (cand_go),
@@ -71,13 +75,15 @@ module tb_formal;
       order[set] = set;
     end
     order.shuffle();
-    cand_limit = CandLimitW'($urandom_range(PendingDepth - 8));
-    if (chance(10)) begin
-      cce_limit = CceCntW'($urandom_range(4095));
-    end else if (chance(10)) begin
-      cce_limit = CceCntW'($urandom_range(3));
-    end else begin
-      cce_limit = CceCntW'($urandom_range(48, 4));
+    for (int unsigned index = 0; index < 2; index++) begin
+      cand_limit[index] = CandLimitW'($urandom_range(PendingDepth - 8));
+      if (chance(10)) begin
+        cce_limit[index] = CceCntW'($urandom_range(4095));
+      end else if (chance(10)) begin
+        cce_limit[index] = CceCntW'($urandom_range(3));
+      end else begin
+        cce_limit[index] = CceCntW'($urandom_range(48, 4));
+      end
     end
     for (int unsigned coreset = 0; coreset < NumCoresets; coreset++) begin
       coreset_n_cce[coreset] = NCceW'($urandom_range(Cces, 1));
@@ -101,6 +107,8 @@ module tb_formal;
       row.dci_size0 = DciW'($urandom_range(3, 1));
       row.dci_size1 = chance(50) ? '0 : DciW'($urandom_range(3, 1));
       set_rows[set] = row;
+      carrier_sizes[set][0] = chance(50) ? row.dci_size0 : DciW'($urandom_range(3, 1));
+      carrier_sizes[set][1] = chance(50) ? row.dci_size1 : DciW'($urandom_range(3));
     end
   endtask
 
@@ -114,6 +122,7 @@ module tb_formal;
     end
     plan_go = chance(30);
     plan_sets = NumSets'($urandom());
+    plan_sets1 = chance(70) ? NumSets'($urandom()) : '0;
     row_go = chance(70);
     desc_go = chance(60);
     cand_go = chance(80);
@@ -137,6 +146,10 @@ module tb_formal;
   int unsigned rollbacks;
   int unsigned common_overflows;
   int unsigned entries;
+  int unsigned carrier1_admits;
+  int unsigned carrier1_drops;
+  int unsigned after_rollback;
+  int unsigned overflow_other_fits;
   int unsigned since_plan;
 
   always_ff @(posedge clk) begin
@@ -147,12 +160,21 @@ module tb_formal;
       rollbacks <= 0;
       common_overflows <= 0;
       entries <= 0;
+      carrier1_admits <= 0;
+      carrier1_drops <= 0;
+      after_rollback <= 0;
+      overflow_other_fits <= 0;
       since_plan <= 0;
     end else begin
       plans <= plans + 32'(u_harness.plan_sum_valid);
       admits <= admits + 32'(u_harness.admit);
       drops <= drops + 32'(u_harness.drop_now);
-      rollbacks <= rollbacks + 32'(u_harness.rollback_check && u_harness.rolled_cands != '0);
+      rollbacks <= rollbacks + 32'(u_harness.rollback_check && u_harness.rolled[u_harness.cur]);
+      carrier1_admits <= carrier1_admits + 32'(u_harness.admit && u_harness.cur);
+      carrier1_drops <= carrier1_drops + 32'(u_harness.drop_now && u_harness.cur);
+      after_rollback <= after_rollback + 32'(u_harness.carrier_start && u_harness.rolled[0]);
+      overflow_other_fits <= overflow_other_fits + 32'(u_harness.plan_sum_valid
+          && u_harness.sum_carrier && u_harness.common_over && u_harness.admitted[1] != '0);
       common_overflows <= common_overflows
           + 32'(u_harness.plan_sum_valid && u_harness.plan_sum.common_overflow);
       entries <= entries + 32'(u_harness.entry_valid);
@@ -185,7 +207,12 @@ module tb_formal;
     $display("plans %0d, admissions %0d, drops %0d, rollbacks with entries %0d,", plans, admits,
              drops, rollbacks);
     $display("common overflows %0d, entries %0d", common_overflows, entries);
-    if (plans < 20 || admits == 0 || drops == 0 || rollbacks == 0 || common_overflows == 0) begin
+    $display("carrier 1 admissions %0d and drops %0d, carrier starts after a rollback %0d,",
+             carrier1_admits, carrier1_drops, after_rollback);
+    $display("common overflows with carrier 1 kept %0d", overflow_other_fits);
+    if (plans < 20 || admits == 0 || drops == 0 || rollbacks == 0 || common_overflows == 0
+        || carrier1_admits == 0 || carrier1_drops == 0 || after_rollback == 0
+        || overflow_other_fits == 0) begin
       $error("the run did not reach every case");
       $display("0 passed, 1 failed");
     end else begin

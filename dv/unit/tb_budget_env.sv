@@ -61,7 +61,8 @@ module tb_budget_env #(
   logic                                 desc_ready;
   desc_t                                desc;
   logic                                 plan_start;
-  limits_t                              limits;
+  logic                                 carrier_start;
+  carrier_start_t                       carrier_info;
   logic                                 undo_valid;
   logic                                 undo_ready;
   undo_t                                undo;
@@ -121,7 +122,8 @@ module tb_budget_env #(
       .desc_ready    (desc_ready),
       .desc          (desc),
       .plan_start    (plan_start),
-      .limits        (limits),
+      .carrier_start (carrier_start),
+      .carrier_info  (carrier_info),
       .undo_valid    (undo_valid),
       .undo_ready    (undo_ready_seen),
       .undo          (undo),
@@ -151,7 +153,9 @@ module tb_budget_env #(
       .cand_ready   (cand_ready),
       .cand         (cand),
       .plan_start   (plan_start),
-      .limits       (limits),
+      .carrier_start(carrier_start),
+      .carrier_info (carrier_info),
+      .cell_cfg     (cell_cfg),
       .undo_valid   (undo_valid_seen),
       .undo_ready   (undo_ready),
       .undo         (undo),
@@ -211,8 +215,9 @@ module tb_budget_env #(
     int unsigned starts[$];
   endclass
 
-  class ref_set;
+  class ref_part;
     int unsigned index;
+    int unsigned carrier;
     bit          common;
     int unsigned first_desc;
     int unsigned desc_count;
@@ -232,6 +237,25 @@ module tb_budget_env #(
     bit [15:0]   cce_delta;
   } ref_entry_t;
 
+  // One carrier of a plan: its parts in generation order and its expected outcome
+  class ref_carrier;
+    int unsigned cell_index;
+    int unsigned first_part;
+    int unsigned part_count;
+    int unsigned first_desc;
+    int unsigned desc_end;
+    int unsigned needed_end;
+    int unsigned first_entry;
+    int unsigned rollback_entries;
+    int unsigned cand_limit;
+    int unsigned cce_limit;
+    plan_sum_t   summary;
+    // Progress
+    int unsigned parts_sent;
+    int unsigned parts_decided;
+    int unsigned undos_seen;
+  endclass
+
   class budget_plan;
     int unsigned     number;
     int unsigned     tag;
@@ -240,10 +264,10 @@ module tb_budget_env #(
     cell_cfg_t       cfg;
     bit [15:0]       scrambling_id[NumCoresets];
     ref_desc         descs[$];
-    ref_set          sets[$];
+    ref_part         parts[$];
+    ref_carrier      carriers[$];
     ref_entry_t      entries[$];
     plan_sum_t       summary;
-    int unsigned     descs_needed;
     int unsigned     rollback_entries;
     // Progress
     bit              requested;
@@ -251,16 +275,22 @@ module tb_budget_env #(
     bit              end_seen;
     bit              freed;
     bit              abandoned;
+    int unsigned     plan_starts;
     int unsigned     starts_seen;
     int unsigned     descs_seen;
+    int unsigned     desc_next;
+    int unsigned     sums_seen;
     int unsigned     entries_seen;
     desc_t           seen_descs[$];
+    int unsigned     seen_index[$];
     longint unsigned request_cycle;
     longint unsigned sum_cycle;
     longint unsigned end_cycle;
+    ctx_t            final_ctx;
   endclass
 
   budget_plan plans[$];
+  budget_plan last_planned;
   int unsigned request_index;
   int unsigned sum_index;
   int unsigned end_index;
@@ -276,6 +306,7 @@ module tb_budget_env #(
   int unsigned     checks_failed;
   int unsigned     messages_left = 40;
   int unsigned     reset_count;
+  int unsigned     tables_checked;
   bit              check_reset_ports;
   bit              just_reset;
   bit              finished;
@@ -303,7 +334,8 @@ module tb_budget_env #(
       checks_failed++;
       $display("[%0d] FAILED: %s", cycle, reason);
     end
-    $display("budget %s (%0d CCEs): %0d plans, %0d cycles", test_name, Cces, plans.size(), cycle);
+    $display("budget %s (%0d CCEs): %0d plans, %0d cycles, %0d table checks", test_name, Cces,
+             plans.size(), cycle, tables_checked);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "budget %s failed", test_name);
     $finish;
@@ -330,12 +362,13 @@ module tb_budget_env #(
     return $sformatf("%0d/%0d", variant / 256, variant % 256);
   endfunction
 
-  // Expected descriptors of a plan, in generation order
+  // Expected descriptors of a plan, in generation order: the own carrier's parts, then those of
+  // every scheduled carrier by ascending cell index
   function automatic budget_plan new_plan(int unsigned cell_index,
                                           bit [MaxCells-1:0][NumSets-1:0] mask);
     budget_plan plan_new = new();
     int unsigned order[$];
-    int unsigned carriers[$];
+    int unsigned carrier_cells[$];
     plan_new.number = plans.size();
     plan_new.cell_index = cell_index;
     plan_new.cfg = cell_cfg[cell_index];
@@ -353,38 +386,45 @@ module tb_budget_env #(
       if (set_rows[cell_index][k].common && mask[cell_index][k]) order.push_back(k);
     for (int unsigned prio = 0; prio < 16; prio++)
       for (int unsigned k = 0; k < NumSets; k++)
-        if (!set_rows[cell_index][k].common && set_rows[cell_index][k].prio == prio) begin
-          bit joined = 1'b0;
-          for (int unsigned d = 0; d < MaxCells; d++) joined |= mask[d][k];
-          if (joined) order.push_back(k);
-        end
+        if (!set_rows[cell_index][k].common && set_rows[cell_index][k].prio == prio)
+          order.push_back(k);
 
-    foreach (order[i]) begin
-      ref_set set = new();
-      int unsigned k = order[i];
-      set_row_t row = set_rows[cell_index][k];
-      bit [NumLevels-1:0][MW-1:0] m_max;
-      set.index = k;
-      set.common = row.common;
-      set.first_desc = plan_new.descs.size();
+    carrier_cells.push_back(cell_index);
+    for (int unsigned d = 0; d < MaxCells; d++) if (d != cell_index) carrier_cells.push_back(d);
 
-      // Mmax over the carriers configured for the set, joined or not
-      m_max = row.m;
-      if (!row.common)
-        for (int unsigned d = 0; d < MaxCells; d++)
-          if (schedules(cell_index, d) && set_rows[d][k].enable)
-            for (int unsigned level = 0; level < NumLevels; level++)
-              if (set_rows[d][k].m[level] > m_max[level]) m_max[level] = set_rows[d][k].m[level];
+    foreach (carrier_cells[j]) begin
+      ref_carrier rc = new();
+      int unsigned d = carrier_cells[j];
+      rc.cell_index = d;
+      rc.first_part = plan_new.parts.size();
+      rc.first_desc = plan_new.descs.size();
+      rc.cand_limit = cell_cfg[d].cand_limit;
+      rc.cce_limit = cell_cfg[d].cce_limit;
 
-      carriers.delete();
-      for (int unsigned d = 0; d < MaxCells; d++)
-        if (mask[d][k] && (d == cell_index || !row.common)) carriers.push_back(d);
+      foreach (order[i]) begin
+        ref_part part;
+        int unsigned k = order[i];
+        set_row_t row = set_rows[cell_index][k];
+        bit [NumLevels-1:0][MW-1:0] m_max;
+        if (!mask[d][k] || (row.common && d != cell_index)) continue;
+        part = new();
+        part.index = k;
+        part.carrier = d;
+        part.common = row.common;
+        part.first_desc = plan_new.descs.size();
 
-      for (int unsigned s = 0; s < 14; s++) begin
-        if (!row.symbols[s]) continue;
-        foreach (carriers[j]) begin
-          ref_desc rd = new();
-          int unsigned d = carriers[j];
+        // Mmax over the carriers configured for the set, joined or not
+        m_max = row.m;
+        if (!row.common)
+          for (int unsigned e = 0; e < MaxCells; e++)
+            if (schedules(cell_index, e) && set_rows[e][k].enable)
+              for (int unsigned level = 0; level < NumLevels; level++)
+                if (set_rows[e][k].m[level] > m_max[level]) m_max[level] = set_rows[e][k].m[level];
+
+        for (int unsigned s = 0; s < 14; s++) begin
+          ref_desc rd;
+          if (!row.symbols[s]) continue;
+          rd = new();
           rd.coreset = row.coreset;
           rd.symbol = s;
           rd.desc = '0;
@@ -403,10 +443,13 @@ module tb_budget_env #(
             rd.variants.push_back(variant_key(row.scrambling_class, set_rows[d][k].dci_size1));
           plan_new.descs.push_back(rd);
         end
+        part.desc_count = plan_new.descs.size() - part.first_desc;
+        if (part.desc_count != 0) plan_new.descs[plan_new.descs.size() - 1].desc.set_last = 1'b1;
+        plan_new.parts.push_back(part);
       end
-      set.desc_count = plan_new.descs.size() - set.first_desc;
-      if (set.desc_count != 0) plan_new.descs[plan_new.descs.size() - 1].desc.set_last = 1'b1;
-      plan_new.sets.push_back(set);
+      rc.part_count = plan_new.parts.size() - rc.first_part;
+      rc.desc_end = plan_new.descs.size();
+      if (rc.part_count != 0) plan_new.carriers.push_back(rc);
     end
     plans.push_back(plan_new);
     return plan_new;
@@ -453,117 +496,141 @@ module tb_budget_env #(
     end
   endfunction
 
-  // Adds candidates to the first descriptor of a set
+  // Adds candidates to the first descriptor of a part, by default of the own carrier
   function automatic void script(budget_plan plan_ref, int unsigned set, int unsigned level,
-                                 int unsigned starts[$]);
-    foreach (plan_ref.sets[i]) begin
-      if (plan_ref.sets[i].index != set) continue;
+                                 int unsigned starts[$], int signed carrier = -1);
+    int unsigned d = (carrier < 0) ? plan_ref.cell_index : carrier;
+    foreach (plan_ref.parts[i]) begin
+      if (plan_ref.parts[i].index != set || plan_ref.parts[i].carrier != d) continue;
       foreach (starts[n]) begin
-        plan_ref.descs[plan_ref.sets[i].first_desc].levels.push_back(level);
-        plan_ref.descs[plan_ref.sets[i].first_desc].starts.push_back(starts[n]);
+        plan_ref.descs[plan_ref.parts[i].first_desc].levels.push_back(level);
+        plan_ref.descs[plan_ref.parts[i].first_desc].starts.push_back(starts[n]);
       end
       return;
     end
-    $fatal(1, "set %0d is not in plan %0d", set, plan_ref.number);
+    $fatal(1, "set %0d of carrier %0d is not in plan %0d", set, d, plan_ref.number);
   endfunction
 
-  // Admission by the counting rules, and the entries the kept sets leave in generation order
+  // Admission by the counting rules, carrier after carrier. Totals count what is new for the
+  // carrier, and entries carry what is new for the plan.
   function automatic void compute_reference(budget_plan plan_ref);
-    bit          cand_in[int unsigned];
-    bit          cce_in[int unsigned];
-    int unsigned cand_total = 0;
-    int unsigned cce_total = 0;
-    int unsigned cand_limit = plan_ref.cfg.cand_limit;
-    int unsigned cce_limit = plan_ref.cfg.cce_limit;
-    bit          overflow_checked = 1'b0;
-    bit          common_overflow = 1'b0;
-    bit          dropping = 1'b0;
-    int unsigned dropped = 0;
+    bit cand_plan[int unsigned];
+    bit cce_plan[int unsigned];
     plan_ref.entries.delete();
-    plan_ref.descs_needed = plan_ref.descs.size();
     plan_ref.rollback_entries = 0;
 
-    foreach (plan_ref.sets[i]) begin
-      ref_set set = plan_ref.sets[i];
-      bit new_cand[int unsigned];
-      bit new_cce[int unsigned];
-      ref_entry_t set_entries[$];
-      int unsigned squash_at = 0;
-      bit squashed = 1'b0;
+    foreach (plan_ref.carriers[j]) begin
+      ref_carrier rc = plan_ref.carriers[j];
+      bit          cand_in[int unsigned];
+      bit          cce_in[int unsigned];
+      int unsigned cand_total = 0;
+      int unsigned cce_total = 0;
+      bit          own = rc.cell_index == plan_ref.cell_index;
+      bit          overflow_checked = !own;
+      bit          common_overflow = 1'b0;
+      bit          dropping = 1'b0;
+      int unsigned dropped = 0;
+      rc.cand_limit = cell_cfg[rc.cell_index].cand_limit;
+      rc.cce_limit = cell_cfg[rc.cell_index].cce_limit;
+      rc.first_entry = plan_ref.entries.size();
+      rc.needed_end = rc.desc_end;
+      rc.rollback_entries = 0;
 
-      if (!set.common && !overflow_checked) begin
-        overflow_checked = 1'b1;
-        common_overflow = cand_total > cand_limit || cce_total > cce_limit;
-        if (common_overflow) plan_ref.descs_needed = set.first_desc;
-      end
-      if (!set.common && (common_overflow || dropping)) begin
-        set.kept = 1'b0;
-        dropped++;
-        continue;
-      end
+      for (int unsigned i = rc.first_part; i < rc.first_part + rc.part_count; i++) begin
+        ref_part part = plan_ref.parts[i];
+        bit new_cand[int unsigned];
+        bit new_cce[int unsigned];
+        bit plan_cand[int unsigned];
+        bit plan_cce[int unsigned];
+        ref_entry_t part_entries[$];
+        int unsigned squash_at = 0;
+        bit squashed = 1'b0;
 
-      // Trial of the whole set
-      for (int unsigned j = set.first_desc; j < set.first_desc + set.desc_count; j++) begin
-        ref_desc rd = plan_ref.descs[j];
-        foreach (rd.levels[n]) begin
-          ref_entry_t e;
-          int unsigned size = 1 << rd.levels[n];
-          e.carrier = rd.desc.carrier;
-          e.set = set.index;
-          e.common = set.common;
-          e.coreset = rd.coreset;
-          e.symbol = rd.symbol;
-          e.level = rd.levels[n];
-          e.start = rd.starts[n];
-          e.variant_count = 0;
-          e.variants = '{0, 0};
-          e.cce_delta = '0;
-          foreach (rd.variants[v]) begin
-            int unsigned key = cand_key(rd.coreset, rd.symbol, e.level, e.start, rd.variants[v]);
-            if (!cand_in.exists(key) && !new_cand.exists(key)) begin
-              new_cand[key] = 1'b1;
-              e.variants[e.variant_count] = rd.variants[v];
-              e.variant_count++;
+        if (!part.common && !overflow_checked) begin
+          overflow_checked = 1'b1;
+          common_overflow = cand_total > rc.cand_limit || cce_total > rc.cce_limit;
+          if (common_overflow) rc.needed_end = part.first_desc;
+        end
+        if (!part.common && (common_overflow || dropping)) begin
+          part.kept = 1'b0;
+          dropped++;
+          continue;
+        end
+
+        // Trial of the whole part
+        for (int unsigned n = part.first_desc; n < part.first_desc + part.desc_count; n++) begin
+          ref_desc rd = plan_ref.descs[n];
+          foreach (rd.levels[m]) begin
+            ref_entry_t e;
+            int unsigned size = 1 << rd.levels[m];
+            e.carrier = rd.desc.carrier;
+            e.set = part.index;
+            e.common = part.common;
+            e.coreset = rd.coreset;
+            e.symbol = rd.symbol;
+            e.level = rd.levels[m];
+            e.start = rd.starts[m];
+            e.variant_count = 0;
+            e.variants = '{0, 0};
+            e.cce_delta = '0;
+            foreach (rd.variants[v]) begin
+              int unsigned key = cand_key(rd.coreset, rd.symbol, e.level, e.start, rd.variants[v]);
+              if (!cand_in.exists(key)) new_cand[key] = 1'b1;
+              if (!cand_plan.exists(key) && !plan_cand.exists(key)) begin
+                plan_cand[key] = 1'b1;
+                e.variants[e.variant_count] = rd.variants[v];
+                e.variant_count++;
+              end
             end
-          end
-          for (int unsigned x = 0; x < size; x++) begin
-            int unsigned key = cce_key(rd.coreset, rd.symbol, e.start + x);
-            if (!cce_in.exists(key) && !new_cce.exists(key)) begin
-              new_cce[key] = 1'b1;
-              e.cce_delta[x] = 1'b1;
+            for (int unsigned x = 0; x < size; x++) begin
+              int unsigned key = cce_key(rd.coreset, rd.symbol, e.start + x);
+              if (!cce_in.exists(key)) new_cce[key] = 1'b1;
+              if (!cce_plan.exists(key) && !plan_cce.exists(key)) begin
+                plan_cce[key] = 1'b1;
+                e.cce_delta[x] = 1'b1;
+              end
             end
+            if (!squashed && (cand_total + new_cand.num() > rc.cand_limit ||
+                              cce_total + new_cce.num() > rc.cce_limit)) begin
+              squashed = 1'b1;
+              squash_at = part_entries.size();
+            end
+            if (e.variant_count != 0) part_entries.push_back(e);
           end
-          if (!squashed && (cand_total + new_cand.num() > cand_limit ||
-                            cce_total + new_cce.num() > cce_limit)) begin
-            squashed = 1'b1;
-            squash_at = set_entries.size();
-          end
-          if (e.variant_count != 0) set_entries.push_back(e);
+        end
+
+        if (part.common || !squashed) begin
+          part.kept = 1'b1;
+          foreach (new_cand[key]) cand_in[key] = 1'b1;
+          foreach (new_cce[key]) cce_in[key] = 1'b1;
+          foreach (plan_cand[key]) cand_plan[key] = 1'b1;
+          foreach (plan_cce[key]) cce_plan[key] = 1'b1;
+          cand_total += new_cand.num();
+          cce_total += new_cce.num();
+          foreach (part_entries[n]) plan_ref.entries.push_back(part_entries[n]);
+        end else begin
+          part.kept = 1'b0;
+          dropping = 1'b1;
+          dropped++;
+          rc.rollback_entries = squash_at;
+          plan_ref.rollback_entries += squash_at;
+          rc.needed_end = part.first_desc + part.desc_count;
         end
       end
+      if (!overflow_checked)
+        common_overflow = cand_total > rc.cand_limit || cce_total > rc.cce_limit;
 
-      if (set.common || !squashed) begin
-        set.kept = 1'b1;
-        foreach (new_cand[key]) cand_in[key] = 1'b1;
-        foreach (new_cce[key]) cce_in[key] = 1'b1;
-        cand_total += new_cand.num();
-        cce_total += new_cce.num();
-        foreach (set_entries[n]) plan_ref.entries.push_back(set_entries[n]);
-      end else begin
-        set.kept = 1'b0;
-        dropping = 1'b1;
-        dropped++;
-        plan_ref.rollback_entries = squash_at;
-        plan_ref.descs_needed = set.first_desc + set.desc_count;
-      end
+      rc.summary = '0;
+      rc.summary.cell_index = CellW'(plan_ref.cell_index);
+      rc.summary.carrier = CellW'(rc.cell_index);
+      rc.summary.frame = plan_ref.request.frame;
+      rc.summary.slot = plan_ref.request.slot;
+      rc.summary.kept_cands = CandCntW'(cand_total);
+      rc.summary.kept_cces = CceCntW'(cce_total);
+      rc.summary.dropped_sets = SetW'(dropped);
+      rc.summary.common_overflow = common_overflow;
+      if (own) plan_ref.summary = rc.summary;
     end
-    if (!overflow_checked) common_overflow = cand_total > cand_limit || cce_total > cce_limit;
-
-    plan_ref.summary.cell_index = CellW'(plan_ref.cell_index);
-    plan_ref.summary.kept_cands = CandCntW'(cand_total);
-    plan_ref.summary.kept_cces = CceCntW'(cce_total);
-    plan_ref.summary.dropped_sets = SetW'(dropped);
-    plan_ref.summary.common_overflow = common_overflow;
   endfunction
 
   function automatic string entry_text(ref_entry_t e);
@@ -623,7 +690,7 @@ module tb_budget_env #(
           $sformatf("plan %0d: context header", plan_ref.number));
     foreach (plan_ref.seen_descs[j]) begin
       desc_t d = plan_ref.seen_descs[j];
-      ref_desc rd = plan_ref.descs[j];
+      ref_desc rd = plan_ref.descs[plan_ref.seen_index[j]];
       int unsigned pair = rd.coreset * 16 + rd.symbol;
       int unsigned count = 0;
       bit variants_ok = 1'b1;
@@ -680,6 +747,40 @@ module tb_budget_env #(
                      d.coreset, d.n_cce, d.n_ci, d.m, d.m_max, d.set_last);
   endfunction
 
+  // Descriptor that the engine should send next. The unneeded rest of a carrier that has dropped
+  // a part may be cut short anywhere, and the next carrier then follows.
+  function automatic int unsigned next_desc(budget_plan p, desc_t seen);
+    int unsigned j = p.desc_next;
+    while (j < p.descs.size() && !same_desc(seen, p.descs[j].desc)) begin
+      ref_carrier rc = carrier_at(p, j);
+      if (rc == null || j < rc.needed_end) break;
+      j = rc.desc_end;
+    end
+    p.desc_next = j + 1;
+    return j;
+  endfunction
+
+  function automatic ref_carrier carrier_at(budget_plan p, int unsigned j);
+    foreach (p.carriers[i])
+      if (j >= p.carriers[i].first_desc && j < p.carriers[i].desc_end) return p.carriers[i];
+    return null;
+  endfunction
+
+  function automatic ref_carrier carrier_of(budget_plan p, int unsigned cell_number);
+    foreach (p.carriers[i]) if (p.carriers[i].cell_index == cell_number) return p.carriers[i];
+    return null;
+  endfunction
+
+  // Every descriptor up to each carrier's needed end has been sent
+  function automatic bit descs_complete(budget_plan p);
+    int unsigned sent[int unsigned];
+    foreach (p.seen_index[i]) sent[p.seen_index[i]] = 1'b1;
+    foreach (p.carriers[i])
+      for (int unsigned j = p.carriers[i].first_desc; j < p.carriers[i].needed_end; j++)
+        if (!sent.exists(j)) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Model state
   typedef struct {
     longint unsigned due;
@@ -720,6 +821,7 @@ module tb_budget_env #(
     sum_index = plans.size();
     end_index = plans.size();
     next_tag = 0;
+    last_planned = null;
     foreach (tag_busy[t]) tag_busy[t] = 1'b0;
   endfunction
 
@@ -754,20 +856,20 @@ module tb_budget_env #(
       if (!rst_n) begin
         if (check_reset_ports &&
             (plan_ready_seen || desc_valid_seen || pend_valid_seen || row_req_valid_seen ||
-             cand_ready_seen || undo_valid_seen || plan_sum_valid || plan_start))
+             cand_ready_seen || undo_valid_seen || plan_sum_valid || plan_start || carrier_start))
           fail($sformatf({"valid or ready in reset: plan_ready %0d desc_valid %0d pend_valid %0d",
                           " row_req_valid %0d cand_ready %0d undo_valid %0d plan_sum_valid %0d",
-                          " plan_start %0d"}, plan_ready_seen, desc_valid_seen,
+                          " plan_start %0d carrier_start %0d"}, plan_ready_seen, desc_valid_seen,
                          pend_valid_seen, row_req_valid_seen, cand_ready_seen, undo_valid_seen,
-                         plan_sum_valid, plan_start));
+                         plan_sum_valid, plan_start, carrier_start));
         desc_stalled = 1'b0;
         pend_stalled = 1'b0;
         row_stalled = 1'b0;
         undo_stalled = 1'b0;
       end else begin
-        if ($isunknown({plan_ready, row_req_valid, desc_valid, plan_start, undo_valid, room,
-                        entry_valid, set_end_valid, pend_valid, plan_sum_valid, planning_idle,
-                        budget_idle, cand_ready, undo_ready, tracker_idle})) begin
+        if ($isunknown({plan_ready, row_req_valid, desc_valid, plan_start, carrier_start,
+                        undo_valid, room, entry_valid, set_end_valid, pend_valid, plan_sum_valid,
+                        planning_idle, budget_idle, cand_ready, undo_ready, tracker_idle})) begin
           fail("control output unknown");
         end
         if (sum_index < request_index && !plan_sum_valid && planning_idle)
@@ -805,14 +907,139 @@ module tb_budget_env #(
       if (sum_index >= plans.size() || !plans[sum_index].requested) begin
         fail("plan_start without a plan");
       end else begin
-        budget_plan p = plans[sum_index];
-        p.starts_seen++;
+        plans[sum_index].plan_starts++;
         check(tracker_idle, "plan_start while the tracker is busy");
-        check(limits.cand_limit == p.cfg.cand_limit && limits.cce_limit == p.cfg.cce_limit,
-              $sformatf("plan %0d: limits %0d/%0d, expected %0d/%0d", p.number, limits.cand_limit,
-                        limits.cce_limit, p.cfg.cand_limit, p.cfg.cce_limit));
+        if (last_planned != null) begin
+          check_rollbacks(last_planned, last_planned.carriers.size());
+          check_tables(last_planned, last_planned.entries.size(), last_planned.final_ctx,
+                       "after the plan");
+        end
       end
     end
+    if (carrier_start) on_carrier_start();
+  endfunction
+
+  // Carrier start: the carrier in order, the previous carrier decided and rolled back,
+  // and the tracker's tables holding exactly the kept entries so far
+  function automatic void on_carrier_start();
+    budget_plan p;
+    ref_carrier rc;
+    if (sum_index >= plans.size() || !plans[sum_index].requested) begin
+      fail("carrier start without a plan");
+      return;
+    end
+    p = plans[sum_index];
+    if (p.starts_seen >= p.carriers.size()) begin
+      fail($sformatf("plan %0d: carrier start %0d of %0d carriers", p.number, p.starts_seen + 1,
+                     p.carriers.size()));
+      return;
+    end
+    rc = p.carriers[p.starts_seen];
+    check(tracker_idle, $sformatf("plan %0d: carrier %0d starts while the tracker is busy",
+                                  p.number, rc.cell_index));
+    check(carrier_info.carrier == rc.cell_index && carrier_info.cell_index == p.cell_index,
+          $sformatf("plan %0d: carrier start for cell %0d carrier %0d, expected %0d and %0d",
+                    p.number, carrier_info.cell_index, carrier_info.carrier, p.cell_index,
+                    rc.cell_index));
+    if (p.starts_seen != 0) begin
+      ref_carrier previous = p.carriers[p.starts_seen - 1];
+      check(previous.parts_decided == previous.parts_sent && !undo_valid,
+            $sformatf({"plan %0d carrier %0d starts before carrier %0d is decided (%0d of %0d",
+                       " parts) or rolled back"}, p.number, rc.cell_index, previous.cell_index,
+                      previous.parts_decided, previous.parts_sent));
+      check_rollbacks(p, p.starts_seen);
+      check_tables(p, rc.first_entry, ctx[p.tag], $sformatf("at the start of carrier %0d",
+                                                            rc.cell_index));
+    end
+    p.starts_seen++;
+  endfunction
+
+  function automatic void check_rollbacks(budget_plan p, int unsigned count);
+    for (int unsigned i = 0; i < count; i++)
+      check(p.carriers[i].undos_seen == p.carriers[i].rollback_entries,
+            $sformatf("plan %0d carrier %0d: %0d undos, expected %0d", p.number,
+                      p.carriers[i].cell_index, p.carriers[i].undos_seen,
+                      p.carriers[i].rollback_entries));
+  endfunction
+
+  // The tracker's plan-wide tables, read through the hierarchy
+  function automatic bit tracker_cce(int unsigned occasion, int unsigned cce);
+    return u_tracker.bitmap[occasion][cce / 16][cce % 16];
+  endfunction
+
+  function automatic bit tracker_node_valid(int unsigned word);
+    return u_tracker.node_valid[word];
+  endfunction
+
+  function automatic bit tracker_node(int unsigned word, int unsigned position);
+    return u_tracker.node_valid[word] && u_tracker.u_nodes.g_flops.memory[word][position];
+  endfunction
+
+  // Node table and bitmaps against the first entry_count entries of a plan, as ids of its context
+  localparam int unsigned NodesPerOccasion = Cces + Cces / 2 + Cces / 4 + Cces / 8 + Cces / 16;
+  localparam int unsigned WordsPerOccasion = (NodesPerOccasion + 3) / 4;
+  localparam int unsigned NodeWords = MaxOccasions * WordsPerOccasion;
+
+  function automatic int unsigned node_place(int unsigned occasion, int unsigned level,
+                                             int unsigned start, int unsigned vid);
+    int unsigned node = start >> level;
+    for (int unsigned lower = 0; lower < level; lower++) node += Cces >> lower;
+    return (occasion * WordsPerOccasion + node / 4) * 64 + (node % 4) * MaxVariants + vid;
+  endfunction
+
+  function automatic void check_tables(budget_plan p, int unsigned entry_count, ctx_t c,
+                                       string when);
+    bit node_want[int unsigned];
+    bit cce_want[int unsigned];
+    int unsigned occ_of_pair[int unsigned];
+    int unsigned vid_of_variant[int unsigned];
+    int unsigned wrong = 0;
+    string first_wrong = "";
+    foreach (p.seen_descs[i]) begin
+      ref_desc rd = p.descs[p.seen_index[i]];
+      occ_of_pair[rd.coreset * 16 + rd.symbol] = p.seen_descs[i].occasion;
+      for (int unsigned v = 0; v < MaxVariants; v++)
+        if (p.seen_descs[i].vids[v]) vid_of_variant[variant_key(c.vid_class[v], c.vid_size[v])] = v;
+    end
+    for (int unsigned i = 0; i < entry_count; i++) begin
+      ref_entry_t e = p.entries[i];
+      int unsigned occasion;
+      if (!occ_of_pair.exists(e.coreset * 16 + e.symbol)) begin
+        fail($sformatf("plan %0d: no occasion id for entry %s", p.number, entry_text(e)));
+        return;
+      end
+      occasion = occ_of_pair[e.coreset * 16 + e.symbol];
+      for (int unsigned v = 0; v < e.variant_count; v++) begin
+        if (!vid_of_variant.exists(e.variants[v])) begin
+          fail($sformatf("plan %0d: no variant id for entry %s", p.number, entry_text(e)));
+          return;
+        end
+        node_want[node_place(occasion, e.level, e.start, vid_of_variant[e.variants[v]])] = 1'b1;
+      end
+      for (int unsigned x = 0; x < 16; x++)
+        if (e.cce_delta[x]) cce_want[occasion * Cces + e.start + x] = 1'b1;
+    end
+    for (int unsigned o = 0; o < MaxOccasions; o++)
+      for (int unsigned x = 0; x < Cces; x++)
+        if (tracker_cce(o, x) != cce_want.exists(o * Cces + x)) begin
+          if (wrong++ == 0) first_wrong = $sformatf("CCE %0d of occasion %0d is %0d", x, o,
+                                                    tracker_cce(o, x));
+        end
+    foreach (node_want[place])
+      if (!tracker_node(place / 64, place % 64)) begin
+        if (wrong++ == 0) first_wrong = $sformatf("node word %0d bit %0d is clear", place / 64,
+                                                  place % 64);
+      end
+    for (int unsigned w = 0; w < NodeWords; w++) begin
+      if (!tracker_node_valid(w)) continue;
+      for (int unsigned b = 0; b < 64; b++)
+        if (tracker_node(w, b) && !node_want.exists(w * 64 + b)) begin
+          if (wrong++ == 0) first_wrong = $sformatf("node word %0d bit %0d is set", w, b);
+        end
+    end
+    check(wrong == 0, $sformatf("plan %0d: tracker tables %s: %0d bits wrong, first %s",
+                                p.number, when, wrong, first_wrong));
+    tables_checked++;
   endfunction
 
   // Hash engine model: the candidates of each expected descriptor, with the ids the DUT chose
@@ -826,17 +1053,26 @@ module tb_budget_env #(
         return;
       end
       p = plans[sum_index];
-      j = p.descs_seen++;
+      p.descs_seen++;
       check(desc.tag == p.tag, $sformatf("plan %0d: descriptor tag %0d, expected %0d", p.number,
                                          desc.tag, p.tag));
+      j = next_desc(p, desc);
       if (j >= p.descs.size()) begin
         fail($sformatf("plan %0d: extra descriptor %s", p.number, desc_text(desc)));
         return;
       end
       p.seen_descs.push_back(desc);
+      p.seen_index.push_back(j);
+      begin
+        ref_carrier rc = carrier_at(p, j);
+        check(rc != null && p.starts_seen != 0 && p.carriers[p.starts_seen - 1] == rc,
+              $sformatf("plan %0d: descriptor of carrier %0d outside its carrier start", p.number,
+                        desc.carrier));
+      end
       check(same_desc(desc, p.descs[j].desc),
             $sformatf("plan %0d descriptor %0d: %s, expected %s", p.number, j, desc_text(desc),
                       desc_text(p.descs[j].desc)));
+      if (desc.set_last) carrier_at(p, j).parts_sent++;
       foreach (p.descs[j].levels[n]) begin
         cand_t c = '0;
         c.tag = desc.tag;
@@ -867,7 +1103,51 @@ module tb_budget_env #(
       entries_written++;
       last_entry_cycle = cycle;
     end
-    if (undo_valid_seen && undo_ready_seen) undos_seen++;
+    if (undo_valid_seen && undo_ready_seen) begin
+      undos_seen++;
+      on_undo();
+    end
+    if (set_end_valid) on_set_end();
+  endfunction
+
+  // Set ends come in part order. A carrier's parts are decided once their descriptors are out.
+  function automatic void on_set_end();
+    budget_plan p;
+    if (sum_index >= plans.size() || !plans[sum_index].requested) begin
+      fail("set end without a plan");
+      return;
+    end
+    p = plans[sum_index];
+    foreach (p.carriers[i]) begin
+      ref_carrier rc = p.carriers[i];
+      if (rc.parts_decided < rc.parts_sent) begin
+        ref_part part = p.parts[rc.first_part + rc.parts_decided];
+        check(set_end.set == part.index && set_end.common == part.common && set_end.tag == p.tag,
+              $sformatf("plan %0d: set end of set %0d, expected set %0d of carrier %0d", p.number,
+                        set_end.set, part.index, rc.cell_index));
+        rc.parts_decided++;
+        return;
+      end
+    end
+    fail($sformatf("plan %0d: set end of set %0d with no part sent", p.number, set_end.set));
+  endfunction
+
+  // Undos belong to the first carrier that still owes some, the previous plan's first
+  function automatic void on_undo();
+    if (owe_undo(last_planned)) return;
+    if (sum_index < plans.size() && plans[sum_index].requested && owe_undo(plans[sum_index]))
+      return;
+    fail("undo beyond the rollbacks of the plan");
+  endfunction
+
+  function automatic bit owe_undo(budget_plan p);
+    if (p == null) return 1'b0;
+    foreach (p.carriers[i])
+      if (p.carriers[i].undos_seen < p.carriers[i].rollback_entries) begin
+        p.carriers[i].undos_seen++;
+        return 1'b1;
+      end
+    return 1'b0;
   endfunction
 
   // Emitter model: every admitted entry against the reference, in order
@@ -921,34 +1201,54 @@ module tb_budget_env #(
     end
   endfunction
 
+  function automatic string sum_text(plan_sum_t sum);
+    return $sformatf({"cell %0d carrier %0d frame %0d slot %0d kept %0d/%0d dropped %0d",
+                      " overflow %0d"},
+                     sum.cell_index, sum.carrier, sum.frame, sum.slot, sum.kept_cands,
+                     sum.kept_cces, sum.dropped_sets, sum.common_overflow);
+  endfunction
+
+  // One plan_sum per carrier, in carrier order
   function automatic void monitor_sums();
     if (plan_sum_valid) begin
       budget_plan p;
-      plan_ends_written++;
+      ref_carrier rc;
       last_progress = cycle;
       if (sum_index >= plans.size() || !plans[sum_index].requested) begin
-        fail("plan_sum without a plan");
+        fail($sformatf("plan_sum without a plan: %s", sum_text(plan_sum)));
         return;
       end
       p = plans[sum_index];
+      if (p.sums_seen >= p.carriers.size()) begin
+        fail($sformatf("plan %0d: extra plan_sum %s", p.number, sum_text(plan_sum)));
+        return;
+      end
+      rc = p.carriers[p.sums_seen++];
+      check(plan_sum == rc.summary,
+            $sformatf("plan %0d: plan_sum %s, expected %s", p.number, sum_text(plan_sum),
+                      sum_text(rc.summary)));
+      if (!plan_sum.common_overflow)
+        check(plan_sum.kept_cands <= rc.cand_limit && plan_sum.kept_cces <= rc.cce_limit,
+              $sformatf("plan %0d carrier %0d: kept totals over the limits", p.number,
+                        rc.cell_index));
+      check(rc.parts_decided == rc.parts_sent && rc.parts_sent != 0,
+            $sformatf("plan %0d carrier %0d: plan_sum after %0d of %0d decisions", p.number,
+                      rc.cell_index, rc.parts_decided, rc.part_count));
+      if (p.sums_seen < p.carriers.size()) return;
+
       p.sum_seen = 1'b1;
       p.sum_cycle = cycle;
+      p.final_ctx = ctx[p.tag];
+      last_planned = p;
+      plan_ends_written++;
       sum_index++;
-      check(plan_sum == p.summary,
-            $sformatf({"plan %0d: plan_sum cell %0d kept %0d/%0d dropped %0d overflow %0d,",
-                       " expected cell %0d kept %0d/%0d dropped %0d overflow %0d"}, p.number,
-                      plan_sum.cell_index, plan_sum.kept_cands, plan_sum.kept_cces,
-                      plan_sum.dropped_sets, plan_sum.common_overflow, p.summary.cell_index,
-                      p.summary.kept_cands, p.summary.kept_cces, p.summary.dropped_sets,
-                      p.summary.common_overflow));
-      if (!plan_sum.common_overflow)
-        check(plan_sum.kept_cands <= p.cfg.cand_limit && plan_sum.kept_cces <= p.cfg.cce_limit,
-              $sformatf("plan %0d: kept totals over the limits", p.number));
-      check(p.starts_seen == 1, $sformatf("plan %0d: %0d plan_start pulses", p.number,
-                                          p.starts_seen));
-      check(p.descs_seen >= p.descs_needed && p.descs_seen <= p.descs.size(),
-            $sformatf("plan %0d: %0d descriptors sent, %0d needed of %0d", p.number,
-                      p.descs_seen, p.descs_needed, p.descs.size()));
+      check(p.plan_starts == 1, $sformatf("plan %0d: %0d plan_start pulses", p.number,
+                                          p.plan_starts));
+      check(p.starts_seen == p.carriers.size(),
+            $sformatf("plan %0d: %0d carrier starts for %0d carriers", p.number, p.starts_seen,
+                      p.carriers.size()));
+      check(descs_complete(p), $sformatf("plan %0d: %0d descriptors sent, some needed ones missing",
+                                         p.number, p.descs_seen));
     end
   endfunction
 
@@ -1074,6 +1374,11 @@ module tb_budget_env #(
                     tracker_idle, planning_idle));
     repeat (8) @(negedge clk);
     check(hash_fifo.size() == 0 && !pend_valid_seen && !desc_valid_seen, "output after draining");
+    if (last_planned != null) begin
+      check_rollbacks(last_planned, last_planned.carriers.size());
+      check_tables(last_planned, last_planned.entries.size(), last_planned.final_ctx,
+                   "after the plan");
+    end
   endtask
 
   // Reset, asserted at a random point inside a cycle and released at a falling edge after at
@@ -1534,6 +1839,233 @@ module tb_budget_env #(
     settle();
   endtask
 
+  // Limits of one cell, and the plan's reference again
+  function automatic void set_limits(budget_plan p, int unsigned cell_number,
+                                     int unsigned cand_limit, int unsigned cce_limit);
+    cell_cfg[cell_number].cand_limit = CandLimitW'(cand_limit);
+    cell_cfg[cell_number].cce_limit = CceCntW'(cce_limit);
+    if (cell_number == p.cell_index) p.cfg = cell_cfg[cell_number];
+    compute_reference(p);
+  endfunction
+
+  function automatic plan_sum_t carrier_sum(budget_plan p, int unsigned cell_number);
+    ref_carrier rc = carrier_of(p, cell_number);
+    if (rc == null) $fatal(1, "carrier %0d is not in plan %0d", cell_number, p.number);
+    return rc.summary;
+  endfunction
+
+  function automatic void report_carriers(budget_plan p, string what);
+    foreach (p.carriers[i])
+      $display("%s", $sformatf(
+               {"%s: plan %0d carrier %0d kept %0d/%0d of limits %0d/%0d, %0d dropped,",
+                " overflow %0d, %0d undos"},
+               what, p.number, p.carriers[i].cell_index, p.carriers[i].summary.kept_cands,
+               p.carriers[i].summary.kept_cces, p.carriers[i].cand_limit, p.carriers[i].cce_limit,
+               p.carriers[i].summary.dropped_sets, p.carriers[i].summary.common_overflow,
+               p.carriers[i].rollback_entries));
+  endfunction
+
+  // Cell 0 schedules cells 1 and 2. Set 0 is common, sets 1 to 3 are user-specific on two
+  // CORESETs, and the scheduled cells share some DCI sizes with cell 0.
+  function automatic void cross_config(int unsigned round);
+    clear_config();
+    setup_cell(0, MaxCandLimit, 2048, 0);
+    setup_cell(1, MaxCandLimit, 2048, 1 + round % 3);
+    setup_cell(2, MaxCandLimit, 2048, 5);
+    for (int unsigned d = 1; d < 3; d++) begin
+      cell_cfg[d].scheduled = 1'b1;
+      cell_cfg[d].sched_cell = '0;
+    end
+    setup_coreset(0, 0, Cces);
+    setup_coreset(0, 1, (Cces > 48) ? 48 : Cces, 2);
+    setup_set(0, 0, 1'b1, 0, 0, 14'h0001, 40, 0, levels(4, 2, 2, 1, 0));
+    setup_set(0, 1, 1'b0, 0, 1, 14'h0011, 44, 0, levels(6, 4, 2, 2, 1));
+    setup_set(0, 2, 1'b0, 1, 0, 14'h0100, 56, 60, levels(4, 4, 2, 1, 1));
+    setup_set(0, 3, 1'b0, 0, 2, 14'h0001, 44, 72, levels(2, 2, 2, 0, 0));
+    setup_set(1, 1, 1'b0, 0, 0, 14'h0001, 44, 0, levels(6, 4, 2, 2, 1));
+    setup_set(1, 2, 1'b0, 0, 0, 14'h0001, 41, 60, levels(2, 4, 4, 1, 1));
+    setup_set(1, 3, 1'b0, 0, 0, 14'h0001, 44, 0, levels(8, 2, 0, 0, 0));
+    setup_set(2, 1, 1'b0, 0, 0, 14'h0001, 200, 0, levels(3, 3, 1, 1, 1));
+    setup_set(2, 2, 1'b0, 0, 0, 14'h0001, 56, 60, levels(4, 4, 2, 1, 1));
+    setup_set(2, 3, 1'b0, 0, 0, 14'h0001, 12, 44, levels(2, 2, 2, 2, 0));
+    derive_summaries();
+  endfunction
+
+  function automatic bit [MaxCells-1:0][NumSets-1:0] cross_mask();
+    bit [MaxCells-1:0][NumSets-1:0] mask = own_mask(0);
+    for (int unsigned d = 1; d < 3; d++)
+      for (int unsigned k = 1; k < 4; k++) mask[d][k] = 1'b1;
+    return mask;
+  endfunction
+
+  // Each carrier held to its own limits, with drops, zero limits and a common overflow on the
+  // own carrier
+  task automatic test_two_carriers();
+    for (int unsigned round = 0; round < 10; round++) begin
+      budget_plan p;
+      int unsigned first = plans.size();
+      plan_sum_t full[3];
+      cross_config(round);
+      p = new_plan(0, cross_mask());
+      formula_candidates(p);
+      compute_reference(p);
+      for (int unsigned d = 0; d < 3; d++) full[d] = carrier_sum(p, d);
+      case (round)
+        // Carrier 1 one candidate short, carrier 2 one CCE short
+        1: begin
+          set_limits(p, 1, full[1].kept_cands - 1, 2048);
+          set_limits(p, 2, MaxCandLimit, full[2].kept_cces - 1);
+        end
+        // Zero limits on a scheduled carrier
+        2: set_limits(p, 1, 0, 2048);
+        3: set_limits(p, 2, MaxCandLimit, 0);
+        // Common overflow on the own carrier while the scheduled carriers fit
+        4: set_limits(p, 0, 0, 2048);
+        5: begin
+          set_limits(p, 0, MaxCandLimit, 1);
+          set_limits(p, 1, full[1].kept_cands, full[1].kept_cces);
+        end
+        // Every carrier exactly on its limits
+        6: begin
+          for (int unsigned d = 0; d < 3; d++)
+            set_limits(p, d, full[d].kept_cands, full[d].kept_cces);
+        end
+        // Own carrier over, scheduled carriers under
+        7: begin
+          set_limits(p, 0, full[0].kept_cands - 1, 2048);
+          set_limits(p, 2, full[2].kept_cands / 2, 2048);
+        end
+        // Only the scheduled carriers take part
+        8: begin
+          bit [MaxCells-1:0][NumSets-1:0] mask = cross_mask();
+          mask[0] = '0;
+          plans.pop_back();
+          p = new_plan(0, mask);
+          formula_candidates(p);
+          compute_reference(p);
+          set_limits(p, 2, carrier_sum(p, 2).kept_cands - 1, 2048);
+        end
+        default: ;
+      endcase
+      report_carriers(p, $sformatf("two_carriers round %0d", round));
+      run_plans(first, round % 2 == 0);
+      while (!planning_idle) @(negedge clk);
+
+      // Outcomes stated here as well as by the reference
+      case (round)
+        0, 6: foreach (p.carriers[i]) check(p.carriers[i].summary.dropped_sets == 0,
+                                           $sformatf("round %0d: drops", round));
+        1: check(carrier_sum(p, 1).dropped_sets != 0 && carrier_sum(p, 2).dropped_sets != 0 &&
+                 carrier_sum(p, 0).dropped_sets == 0, "round 1 outcome");
+        2: check(carrier_sum(p, 1).dropped_sets == 3 && carrier_sum(p, 1).kept_cands == 0 &&
+                 carrier_sum(p, 2).dropped_sets == 0, "round 2 outcome");
+        3: check(carrier_sum(p, 2).dropped_sets == 3 && carrier_sum(p, 1).dropped_sets == 0,
+                 "round 3 outcome");
+        4, 5: check(carrier_sum(p, 0).common_overflow && carrier_sum(p, 0).dropped_sets == 3 &&
+                    carrier_sum(p, 1).dropped_sets == 0 && !carrier_sum(p, 1).common_overflow &&
+                    carrier_sum(p, 2).dropped_sets == 0, $sformatf("round %0d outcome", round));
+        7: check(carrier_sum(p, 0).dropped_sets != 0 && !carrier_sum(p, 0).common_overflow &&
+                 carrier_sum(p, 1).dropped_sets == 0, "round 7 outcome");
+        8: check(p.carriers.size() == 2 && carrier_sum(p, 2).dropped_sets != 0, "round 8 outcome");
+        default: ;
+      endcase
+    end
+
+    // Two carriers with the same candidates: N = 16, L = 8, M = 2 and n_CI 0 and 1 give the starts
+    // 0 and 8 for both, and cell 1 allows only 3 candidates
+    begin
+      budget_plan p;
+      int unsigned first = plans.size();
+      bit [MaxCells-1:0][NumSets-1:0] mask = '0;
+      clear_config();
+      setup_cell(0, MaxCandLimit, 2048, 0);
+      setup_cell(1, 3, 2048, 1);
+      cell_cfg[1].scheduled = 1'b1;
+      setup_coreset(0, 0, 16);
+      setup_set(0, 1, 1'b0, 0, 0, 14'h0001, 40, 44, levels(0, 0, 0, 2, 0));
+      setup_set(1, 1, 1'b0, 0, 0, 14'h0001, 40, 44, levels(0, 0, 0, 2, 0));
+      derive_summaries();
+      mask[0][1] = 1'b1;
+      mask[1][1] = 1'b1;
+      p = new_plan(0, mask);
+      formula_candidates(p);
+      compute_reference(p);
+      report_carriers(p, "two_carriers identical jobs");
+      run_plans(first);
+      check(carrier_sum(p, 0).kept_cands == 4 && carrier_sum(p, 1).dropped_sets == 1 &&
+            carrier_sum(p, 1).kept_cands == 0, "identical jobs outcome");
+    end
+
+    // One cell in two consecutive plans: the second repeats the first's candidates and adds
+    // more, so it must count them all again
+    begin
+      int unsigned first = plans.size();
+      int unsigned starts[$];
+      budget_plan p[2];
+      clear_config();
+      setup_cell(0, MaxCandLimit, 2048, 0);
+      setup_coreset(0, 0, Cces);
+      setup_set(0, 1, 1'b0, 0, 0, 14'h0001, 40, 0, levels(1, 0, 0, 0, 0));
+      derive_summaries();
+      for (int unsigned n = 0; n < 2; n++) begin
+        p[n] = new_plan(0, own_mask(0));
+        starts.delete();
+        for (int unsigned x = 0; x < ((n == 0) ? Cces / 2 : Cces); x++) starts.push_back(x);
+        script(p[n], 1, 0, starts);
+      end
+      for (int unsigned n = 0; n < 2; n++) set_limits(p[n], 0, Cces / 2 + 1, 2048);
+      report_carriers(p[0], "two_carriers consecutive");
+      report_carriers(p[1], "two_carriers consecutive");
+      run_plans(first);
+      check(p[0].summary.dropped_sets == 0 && p[1].summary.dropped_sets == 1,
+            "consecutive plans outcome");
+    end
+    settle();
+  endtask
+
+  // Rollbacks with entries on either side of a carrier boundary, where the next carrier brings
+  // back items that the rollback cleared
+  task automatic test_carrier_rollback();
+    for (int unsigned round = 0; round < 8; round++) begin
+      budget_plan p;
+      int unsigned first = plans.size();
+      plan_sum_t full[3];
+      cross_config(0);
+      // Scheduled carriers repeat cell 0's sizes, so their candidates overlap the own carrier's
+      for (int unsigned d = 1; d < 3; d++)
+        for (int unsigned k = 1; k < 4; k++) begin
+          set_rows[d][k].dci_size0 = set_rows[0][k].dci_size0;
+          set_rows[d][k].dci_size1 = set_rows[0][k].dci_size1;
+          set_rows[d][k].m = set_rows[0][k].m;
+        end
+      cell_cfg[1].n_ci = (round % 2 == 0) ? '0 : CellW'(1);
+      derive_summaries();
+      p = new_plan(0, cross_mask());
+      formula_candidates(p);
+      compute_reference(p);
+      for (int unsigned d = 0; d < 3; d++) full[d] = carrier_sum(p, d);
+      case (round / 2)
+        // Own carrier rolls back its last part, carrier 1 brings the same items back
+        0: set_limits(p, 0, full[0].kept_cands - 1, 2048);
+        // Carrier 1 rolls back, carrier 2 follows
+        1: set_limits(p, 1, full[1].kept_cands - 1, 2048);
+        // Every carrier rolls back
+        2: for (int unsigned d = 0; d < 3; d++) set_limits(p, d, full[d].kept_cands - 1, 2048);
+        // Rollbacks from the first user-specific part on
+        default: for (int unsigned d = 0; d < 3; d++) set_limits(p, d, 2, 2048);
+      endcase
+      report_carriers(p, $sformatf("carrier_rollback round %0d", round));
+      pend_percent = (round % 2 == 0) ? 100 : 20;
+      desc_ready_percent = (round % 3 == 0) ? 100 : 50;
+      run_plans(first);
+      $display("%s", $sformatf(
+               {"carrier_rollback round %0d: last plan_sum %0d cycles and plan end %0d cycles",
+                " after the request"},
+               round, p.sum_cycle - p.request_cycle, p.end_cycle - p.request_cycle));
+    end
+    settle();
+  endtask
+
   // Random configurations, plans and backpressure
   task automatic test_random(input int unsigned batches, input bit with_resets);
     for (int unsigned batch = 0; batch < batches; batch++) begin
@@ -1636,6 +2168,8 @@ module tb_budget_env #(
       "identical_sets": test_identical_sets();
       "random": test_random(24, 1'b0);
       "reset_traffic": test_random(16, 1'b1);
+      "two_carriers": test_two_carriers();
+      "carrier_rollback": test_carrier_rollback();
       default: close_test($sformatf("unknown test %s", test_name));
     endcase
     close_test("");

@@ -58,9 +58,18 @@ module cal_apb_manager (
       bit done;
       int unsigned waited;
 
-      while (requests.size() == 0) @(posedge clk);
+      // psel drops here, never in the step that starts the next transfer. Verilator commits a
+      // process's non-blocking writes to one signal in the order of the statements, not the
+      // order they ran, so a drop and a rise in one step left psel low on back-to-back accesses.
+      if (requests.size() == 0) begin
+        psel <= 1'b0;
+        while (requests.size() == 0) @(posedge clk);
+      end
       request = requests.pop_front();
-      while (idle_percent != 0 && ($urandom % 100) < idle_percent) @(posedge clk);
+      if (idle_percent != 0 && ($urandom % 100) < idle_percent) begin
+        psel <= 1'b0;
+        do @(posedge clk); while (idle_percent != 0 && ($urandom % 100) < idle_percent);
+      end
       rdata = '0;
       error = 1'b0;
       done = 1'b0;
@@ -98,7 +107,6 @@ module cal_apb_manager (
           break;
         end
       end
-      psel <= 1'b0;
       penable <= 1'b0;
       response_rdata[tickets_done] = rdata;
       response_flags[tickets_done] = {done, error};

@@ -12,7 +12,11 @@ module cal_decode_lanes #(
     input  logic [Lanes-1:0]                 job_tlast,
     output logic                             res_tvalid,
     input  logic                             res_tready,
-    output logic [63:0]                      res_tdata
+    output logic [63:0]                      res_tdata,
+    input  logic                             tick_valid,
+    input  logic [2:0]                       tick_cell,
+    input  logic [9:0]                       tick_frame,
+    input  logic [6:0]                       tick_slot
 );
 
   typedef struct {
@@ -25,6 +29,7 @@ module cal_decode_lanes #(
     longint unsigned accepted;
     longint unsigned due;
     bit              held;
+    bit              wait_air;
   } job_t;
 
   localparam bit Flagship = (JobWidth == 128);
@@ -48,6 +53,10 @@ module cal_decode_lanes #(
   bit paused = 1'b0;
   bit freeze = 1'b0;
   bit hold_next[Lanes];
+  // No result before the job's slot is on air, which is when its cell ticks for a later slot
+  bit hold_until_air = 1'b0;
+  // Jobs of these carriers get no automatic result
+  bit [7:0] keep_carriers = '0;
 
   // Counts
   longint unsigned jobs_seen[Lanes];
@@ -60,6 +69,11 @@ module cal_decode_lanes #(
   int unsigned id_reuse_errors;
   int unsigned held_count;
   bit [15:0] held_id;
+
+  // Ticks seen at the port per cell, and the count at which each slot was ticked. The reduced
+  // job record has no frame, so slots there are told apart by slot number alone.
+  longint unsigned cell_ticks[8];
+  longint unsigned slot_tick[8][bit [16:0]];
 
   // Result on the stream
   bit presenting;
@@ -101,6 +115,7 @@ module cal_decode_lanes #(
     end
     job.accepted = now;
     job.held = 1'b0;
+    job.wait_air = hold_until_air;
     job.due = now + min_latency + (max_latency > min_latency ?
         $urandom % (max_latency - min_latency + 1) : 0);
     return job;
@@ -122,8 +137,28 @@ module cal_decode_lanes #(
     return 3'(1 + $urandom % 7);
   endfunction
 
+  // Outstanding ids by {epoch, lane, index}, so that lookups stay cheap with many thousand jobs
+  // in the lanes
+  int unsigned id_count[bit [15:0]];
+
+  function automatic void add_pending(job_t job);
+    pending.push_back(job);
+    in_lane[job.lane]++;
+    if (id_count.exists(job.id)) id_count[job.id]++;
+    else id_count[job.id] = 1;
+  endfunction
+
+  function automatic void remove_pending(int unsigned index);
+    bit [15:0] id = pending[index].id;
+    in_lane[pending[index].lane]--;
+    pending.delete(index);
+    if (!id_count.exists(id)) return;
+    id_count[id] = id_count[id] - 1;
+    if (id_count[id] == 0) id_count.delete(id);
+  endfunction
+
   function automatic bit is_outstanding(int unsigned lane, bit [12:0] index);
-    foreach (pending[i]) if (pending[i].lane == lane && pending[i].id[12:0] == index) return 1'b1;
+    for (int e = 0; e < 4; e++) if (id_count.exists({2'(e), 1'(lane), index})) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -146,12 +181,31 @@ module cal_decode_lanes #(
     return result_word(id, $urandom % 8, $urandom % 2, 3'($urandom));
   endfunction
 
+  function automatic bit [16:0] slot_key(int unsigned frame, int unsigned slot);
+    return Flagship ? {10'(frame), 7'(slot)} : {10'd0, 7'(slot)};
+  endfunction
+
+  function automatic bit on_air(int unsigned index);
+    bit [16:0] key;
+    int unsigned c;
+    if (!pending[index].wait_air) return 1'b1;
+    c = pending[index].cell_index;
+    key = slot_key(pending[index].frame, pending[index].slot);
+    if (!slot_tick[c].exists(key)) return 1'b0;
+    return cell_ticks[c] > slot_tick[c][key];
+  endfunction
+
+  function automatic bit ready_to_answer(int unsigned index);
+    if (pending[index].held || pending[index].due > now) return 1'b0;
+    if (keep_carriers[pending[index].carrier]) return 1'b0;
+    return on_air(index);
+  endfunction
+
   function automatic bit take_result(int unsigned index, output bit [63:0] word);
     job_t job;
     int unsigned cell_index;
     job = pending[index];
-    pending.delete(index);
-    in_lane[job.lane]--;
+    remove_pending(index);
     cell_index = job.carrier;
     if (Cells < 8 && bad_cell_percent != 0 && ($urandom % 100) < bad_cell_percent) begin
       cell_index = Cells + $urandom % (8 - Cells);
@@ -167,16 +221,21 @@ module cal_decode_lanes #(
     if (size == 0) return 1'b0;
     for (int attempt = 0; attempt < 6; attempt++) begin
       int unsigned index = $urandom % size;
-      if (!pending[index].held && pending[index].due <= now) return take_result(index, word);
+      if (ready_to_answer(index)) return take_result(index, word);
     end
     for (int unsigned index = 0; index < size && index < 48; index++)
-      if (!pending[index].held && pending[index].due <= now) return take_result(index, word);
+      if (ready_to_answer(index)) return take_result(index, word);
     return 1'b0;
   endfunction
 
   always @(posedge clk) begin
     bit [63:0] word;
     now++;
+
+    if (tick_valid) begin
+      cell_ticks[tick_cell]++;
+      slot_tick[tick_cell][slot_key(tick_frame, tick_slot)] = cell_ticks[tick_cell];
+    end
 
     // Job handshakes. The testbench counts a job offered in reset as an error, and the lane
     // does not take it.
@@ -185,8 +244,7 @@ module cal_decode_lanes #(
         job_t job;
         job = decode_job(l, job_tdata[l]);
         if (job.id[13] != 1'(l)) lane_bit_errors++;
-        if (is_outstanding(l, job.id[12:0]) && pending_epoch(l, job.id) == job.id[15:14])
-          id_reuse_errors++;
+        if (id_count.exists(job.id)) id_reuse_errors++;
         if (hold_next[l]) begin
           job.held = 1'b1;
           hold_next[l] = 1'b0;
@@ -196,8 +254,7 @@ module cal_decode_lanes #(
         end else begin
           jobs_since_hold[l]++;
         end
-        pending.push_back(job);
-        in_lane[l]++;
+        add_pending(job);
         jobs_seen[l]++;
       end
     end
@@ -253,8 +310,7 @@ module cal_decode_lanes #(
     foreach (pending[i]) begin
       if (pending[i].carrier == carrier && !pending[i].held) begin
         job_t job = pending[i];
-        pending.delete(i);
-        in_lane[job.lane]--;
+        remove_pending(i);
         word = result_word(job.id, carrier, found, indication);
         sent = 1'b1;
         break;
@@ -276,8 +332,7 @@ module cal_decode_lanes #(
       end
       if (index < 0) break;
       word = result_word(pending[index].id, pending[index].carrier, 1'b0, 3'($urandom));
-      in_lane[pending[index].lane]--;
-      pending.delete(index);
+      remove_pending(index);
       send_word(word);
     end
   endtask
@@ -286,12 +341,6 @@ module cal_decode_lanes #(
     int unsigned count = 0;
     foreach (pending[i]) if (pending[i].carrier == carrier) count++;
     return count;
-  endfunction
-
-  function automatic bit [1:0] pending_epoch(int unsigned lane, bit [15:0] id);
-    foreach (pending[i]) if (pending[i].lane == lane && pending[i].id[12:0] == id[12:0])
-      return pending[i].id[15:14];
-    return ~id[15:14];
   endfunction
 
   function automatic int unsigned pending_held();
@@ -319,6 +368,7 @@ module cal_decode_lanes #(
 
   function automatic void forget_all();
     pending.delete();
+    id_count.delete();
     for (int l = 0; l < Lanes; l++) in_lane[l] = 0;
   endfunction
 

@@ -47,6 +47,7 @@ package cal_tb_pkg;
   localparam bit [15:0] OffCellState = 16'h40;
   localparam bit [15:0] OffCellEvents = 16'h44;
   localparam bit [15:0] OffLastPlan = 16'h48;
+  localparam bit [15:0] OffLastPlanSlot = 16'h4C;
 
   // IRQ_STATUS bits
   localparam int IrqCommitRefused = 0;
@@ -629,6 +630,7 @@ package cal_tb_pkg;
       addresses.push_back({counter_reg(c, OffCellState), 32'd0});
       addresses.push_back({counter_reg(c, OffCellEvents), 32'd0});
       addresses.push_back({counter_reg(c, OffLastPlan), 32'd0});
+      addresses.push_back({counter_reg(c, OffLastPlanSlot), 32'd0});
     end
     return addresses;
   endfunction

@@ -12,7 +12,7 @@ endfunction
 function automatic longint unsigned default_watchdog(string name);
   case (name)
     "random_slots":
-    return longint'(plusarg_or("SLOTS", 20000)) * 3000 + 5_000_000;
+    return longint'(plusarg_or("SLOTS", 20000)) * (Cells == 1 ? 3000 : 6000) + 5_000_000;
     "idle_slots": return longint'(plusarg_or("SLOTS", 1000)) * (Target3SlotCycles + 2000) + 5_000_000;
     "drx_gap", "reset_traffic", "target1": return 20_000_000;
     default: return 10_000_000;
@@ -79,6 +79,96 @@ task automatic check_last_plan(input int unsigned cell_index, input int unsigned
             {"LAST_PLAN ", what});
 endtask
 
+// Per-cell plan outcome
+
+longint unsigned outcome_checks;
+longint unsigned outcome_skips;
+longint unsigned outcomes_recorded;
+longint unsigned outcomes_compared;
+int unsigned outcome_count_seen[8];
+bit state_reads = $test$plusargs("STATE_READS");
+
+// Settled: no plan with output is open, the streams are quiet and the planning units have been
+// gated for long enough that every LAST_PLAN write has landed
+function automatic bit block_settled();
+  return dut_up && rst_n && !tick_buffer_on && model.pending_plans() == 0 &&
+      quiet_cycles >= 16 && planner_quiet >= 24;
+endfunction
+
+// Reads LAST_PLAN and LAST_PLAN_SLOT of every cell that took part in a plan since the last
+// look, and once in a while of every cell. The monitor compares each read with the model.
+task automatic read_outcomes(input bit every_cell = 1'b0);
+  outcome_checks++;
+  outcomes_recorded += model.outcomes.size();
+  model.outcomes.delete();
+  for (int c = 0; c < Cells; c++) begin
+    bit [31:0] data;
+    bit fresh = model.outcome_count[c] != outcome_count_seen[c];
+    if (!fresh && !every_cell) continue;
+    outcome_count_seen[c] = model.outcome_count[c];
+    if (fresh && model.outcome_settled(c, cycle)) outcomes_compared++;
+    rd(counter_reg(c, OffLastPlan), data);
+    rd(counter_reg(c, OffLastPlanSlot), data);
+  end
+  if (state_reads) read_states();
+endtask
+
+// CELL_STATE of every cell with results held back, so that no restart races the read. Used to
+// find where a feedback difference starts.
+task automatic read_states();
+  bit [31:0] data;
+  bit was_paused = u_lanes.paused;
+  u_lanes.paused = 1'b1;
+  while (res_tvalid) @(posedge clk);
+  repeat (32) @(posedge clk);
+  for (int c = 0; c < Cells; c++) rd(counter_reg(c, OffCellState), data);
+  u_lanes.paused = was_paused;
+endtask
+
+// Outcome reads and random firmware take turns on the bus. With both calling the APB manager at
+// once, the flagship random run stalled an access under Verilator (coverage builds) though not
+// under the simulator.
+bit outcome_reading;
+bit firmware_busy;
+
+task automatic settle_and_read(input int unsigned budget);
+  for (int i = 0; i < budget && !block_settled(); i++) @(posedge clk);
+  if (block_settled() && !firmware_busy) begin
+    outcome_reading = 1'b1;
+    read_outcomes(outcome_checks % 64 == 0);
+    outcome_reading = 1'b0;
+  end else begin
+    outcome_skips++;
+  end
+endtask
+
+// Serves the timing unit's requests between slots
+task automatic outcome_server();
+  forever begin
+    wait (u_timing.outcome_requests != u_timing.outcome_served);
+    settle_and_read(u_timing.outcome_budget);
+    u_timing.outcome_served++;
+  end
+endtask
+
+function automatic bit [31:0] plan_slot_word(int unsigned sched_cell);
+  return {1'b1, 3'(sched_cell), 2'd0, 10'(u_timing.last_frame[sched_cell]), 9'd0,
+          7'(u_timing.last_slot[sched_cell])};
+endfunction
+
+// Stated outcome of the latest plan of sched_cell for one carrier, on top of the model's check
+task automatic expect_outcome(input int unsigned carrier, input int unsigned sched_cell,
+                              input int unsigned candidates, input int unsigned cces,
+                              input int unsigned dropped, input string what,
+                              input bit [31:0] mask = '1);
+  wait_drained(48);
+  repeat (24) @(posedge clk);
+  rd_expect(counter_reg(carrier, OffLastPlan), {4'(dropped), 12'(cces), 16'(candidates)}, mask,
+            $sformatf("LAST_PLAN of cell %0d, %s", carrier, what));
+  rd_expect(counter_reg(carrier, OffLastPlanSlot), plan_slot_word(sched_cell), '1,
+            $sformatf("LAST_PLAN_SLOT of cell %0d, %s", carrier, what));
+endtask
+
 task automatic expect_cell_status(input int unsigned cell_index, input bit [31:0] expected,
                                   input bit [31:0] mask, input string what);
   rd_expect(cell_reg(cell_index, OffCellStatus), expected, mask, what);
@@ -110,6 +200,10 @@ task automatic end_test();
   check(u_lanes.id_reuse_errors == 0,
         $sformatf("%0d job ids reused while outstanding", u_lanes.id_reuse_errors));
   check(u_apb.stuck_accesses == 0, $sformatf("%0d APB accesses stuck", u_apb.stuck_accesses));
+  outcomes_recorded += model.outcomes.size();
+  model.outcomes.delete();
+  note($sformatf("plan outcomes: %0d carrier records, %0d compared between slots, %0d skipped",
+                 outcomes_recorded, outcomes_compared, outcome_skips));
   close_test("");
 endtask
 
@@ -131,6 +225,17 @@ task automatic run_test(input string name);
     "idle_slots": test_idle_slots();
     "test_mode": test_test_mode();
     "y_restart": test_y_restart();
+    "sched_limits_example": test_sched_limits_example();
+    "sched_identical_carriers": test_sched_identical_carriers();
+    "sched_shared_rollback": test_sched_shared_rollback();
+    "sched_common_overflow": test_sched_common_overflow();
+    "sched_zero_limits": test_sched_zero_limits();
+    "sched_p2": test_sched_p2();
+    "p1_consecutive": test_p1_consecutive();
+    "settings_queue": test_settings_queue();
+    "late_order": test_late_order();
+    "id_exhaustion": test_id_exhaustion();
+    "active_mid_plan": test_active_mid_plan();
     default: close_test({"no test named ", name});
   endcase
 endtask
@@ -878,9 +983,12 @@ task automatic test_cross_carrier();
   for (int k = 0; k < NumSets; k++) base.sets[k].prio = 4'(k);
   base.sets[0].common = 1'b1;
   fw_cfg[0] = base;
+  // Cell 1 has cell 0's rows on another n_CI. With the same n_CI every candidate of cell 1
+  // would also be cell 0's, and its jobs would all carry carrier 0.
   fw_cfg[1] = base;
   fw_cfg[1].scheduled = 1'b1;
   fw_cfg[1].sched_cell = 3'd0;
+  fw_cfg[1].n_ci = base.n_ci + 3'd1;
   fw_cfg[1].rnti = 16'h0777;
   fw_cfg[2] = scheduled_member(base, 0, (base.n_ci + 3) % 8, 8);
   fw_cfg[3] = busy_cell(1, LimitMedium);
@@ -1183,11 +1291,19 @@ function automatic longint unsigned plan_timing_worst(output int unsigned unfini
 endfunction
 
 task automatic target1_variant(input string variant, input bit all_256, input bit drx,
-                               inout longint unsigned overall);
+                               input bit one_group, inout longint unsigned overall);
   longint unsigned worst;
   int unsigned unfinished;
-  for (int c = 0; c < Cells; c++) fw_cfg[c] = worst_cell(3, all_256);
-  fw_configure_cells(all_cells());
+  if (one_group) begin
+    // Cell 0 schedules the other seven, each with cell 0's rows and its own n_CI
+    fw_cfg[0] = worst_cell(3, all_256);
+    for (int c = 1; c < Cells; c++) fw_cfg[c] = carrier_copy(fw_cfg[0], 0, c);
+    fw_configure_cells(8'h01);
+    fw_configure_cells(all_cells() & 8'hFE);
+  end else begin
+    for (int c = 0; c < Cells; c++) fw_cfg[c] = worst_cell(3, all_256);
+    fw_configure_cells(all_cells());
+  end
   wait_drained(32);
   if (drx) begin
     fw_set_active(8'h00);
@@ -1203,6 +1319,10 @@ task automatic target1_variant(input string variant, input bit all_256, input bi
   wait_drained(32);
   plan_timing_on = 1'b0;
   fw_set_active(8'h00);
+  // Ticks of scheduled cells plan nothing
+  if (one_group)
+    for (int c = 1; c < 8; c++)
+      for (int s = 0; s < 128; s++) plan_open[c][s] = 1'b0;
   worst = plan_timing_worst(unfinished);
   check(unfinished == 0, $sformatf("target1 %s: %0d plans sent nothing", variant, unfinished));
   $display("TARGET1 variant=%s worst_cycles=%0d limit=%0d %s", variant, worst, Target1Limit,
@@ -1221,10 +1341,11 @@ task automatic test_target1();
   u_lanes.max_latency = 14000;
   u_lanes.capacity = 8192;
   for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 3, 200, 0);
-  target1_variant("a", 1'b0, 1'b0, overall);
-  target1_variant("b", 1'b1, 1'b0, overall);
+  target1_variant("a", 1'b0, 1'b0, 1'b0, overall);
+  target1_variant("b", 1'b1, 1'b0, 1'b0, overall);
   for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 3, 300, 0);
-  target1_variant("c", 1'b0, 1'b1, overall);
+  target1_variant("c", 1'b0, 1'b1, 1'b0, overall);
+  if (CrossCarrier) target1_variant("d", 1'b0, 1'b0, 1'b1, overall);
   if (model.worst_plan_cycles > overall) overall = model.worst_plan_cycles;
   $display("TARGET1 worst_cycles=%0d model_worst_cycles=%0d cell=%0d limit=%0d %s", overall,
            model.worst_plan_cycles, model.worst_plan_cell, Target1Limit,
@@ -1234,13 +1355,35 @@ endtask
 
 // random_slots
 
+// Limits of a scheduled carrier, often tight enough that it drops parts
+function automatic cell_cfg_t member_limits(cell_cfg_t cfg);
+  case ($urandom % 4)
+    0: begin
+      cfg.cand_limit = 11'(urange(0, 40));
+      cfg.cce_limit = 12'(urange(0, 64));
+    end
+    1: cfg.cand_limit = 11'(urange(0, 60));
+    2: cfg.cce_limit = 12'(urange(0, 80));
+    default: ;
+  endcase
+  return cfg;
+endfunction
+
+// Limits of random cells, tight often enough that parts drop in many slots
+function automatic int unsigned random_limit_mode();
+  if (chance(35)) return LimitTight;
+  if (chance(50)) return LimitMedium;
+  return LimitAny;
+endfunction
+
 function automatic cell_cfg_t random_for_role(int unsigned cell_index);
   cell_cfg_t cfg;
   gen_knobs_t knobs = default_knobs(fw_cfg[cell_index].numerology);
   knobs.dense_percent = urange(50, 95);
+  knobs.limit_mode = random_limit_mode();
   if (fw_cfg[cell_index].scheduled) begin
-    cfg = scheduled_member(fw_cfg[fw_cfg[cell_index].sched_cell], fw_cfg[cell_index].sched_cell,
-                           $urandom % 8, 8);
+    cfg = member_limits(scheduled_member(fw_cfg[fw_cfg[cell_index].sched_cell],
+                                         fw_cfg[cell_index].sched_cell, $urandom % 8, 8));
     cfg.numerology = fw_cfg[cell_index].numerology;
   end else begin
     cfg = random_cell(knobs);
@@ -1286,6 +1429,8 @@ task automatic random_firmware();
     int unsigned action = $urandom % 100;
     repeat (urange(200, 4000)) @(posedge clk);
     if (random_stop) break;
+    wait (!outcome_reading);
+    firmware_busy = 1'b1;
     if (action < 40) begin
       cell_cfg_t next = random_for_role(cell_index);
       bit withdraw = chance(5);
@@ -1314,7 +1459,7 @@ task automatic random_firmware();
       cell_cfg_t next = fw_cfg[cell_index];
       int unsigned scheduler = $urandom % Cells;
       if (next.scheduled) next.scheduled = 1'b0;
-      else next = scheduled_member(fw_cfg[scheduler], scheduler, $urandom % 8, 8);
+      else next = member_limits(scheduled_member(fw_cfg[scheduler], scheduler, $urandom % 8, 8));
       next.numerology = fw_cfg[cell_index].numerology;
       fw_update_cell(cell_index, next);
       hold_ticks(1'b1);
@@ -1344,6 +1489,7 @@ task automatic random_firmware();
     end else begin
       wr(RegIrqEnable, $urandom);
     end
+    firmware_busy = 1'b0;
   end
   random_firmware_done = 1'b1;
 endtask
@@ -1361,23 +1507,38 @@ task automatic bad_tick();
   endcase
 endtask
 
+// A slot is a round in which every cell ticks. A round in which firmware held a cell back for a
+// commit is run but not counted.
 task automatic test_random_slots();
   int unsigned slots = plusarg_or("SLOTS", 20000);
-  longint unsigned ticked = 0;
+  int unsigned slots_done = 0;
+  int unsigned partial_rounds = 0;
+  int unsigned drop_slots = 0;
+  int unsigned carrier_drop_slots = 0;
+  int unsigned rollback_slots = 0;
+  int unsigned overflow_slots = 0;
   bit [7:0] sched_mask = '0;
+  int unsigned members[2][3] = '{'{1, 4, 5}, '{3, 6, 7}};
+  string shard;
+  bit passed;
+  real share;
 
-  // Configurations, with up to two cross-carrier groups
+  // Configurations, with up to two cross-carrier groups of up to three scheduled cells
   for (int c = 0; c < Cells; c++) begin
     gen_knobs_t knobs = default_knobs($urandom % 4);
     knobs.dense_percent = urange(60, 95);
+    knobs.limit_mode = random_limit_mode();
     fw_cfg[c] = random_cell(knobs);
   end
   if (CrossCarrier) begin
     for (int g = 0; g < 2; g++) begin
       int unsigned scheduler = 2 * g;
-      int unsigned member = 4 + 2 * g + $urandom % 2;
-      if (chance(75)) begin
-        fw_cfg[member] = scheduled_member(fw_cfg[scheduler], scheduler, $urandom % 8, 8);
+      if (chance(15)) continue;
+      for (int i = 0; i < 3; i++) begin
+        int unsigned member = members[g][i];
+        if (!chance(65)) continue;
+        fw_cfg[member] =
+            member_limits(scheduled_member(fw_cfg[scheduler], scheduler, $urandom % 8, 8));
         sched_mask[member] = 1'b1;
       end
     end
@@ -1398,20 +1559,47 @@ task automatic test_random_slots();
   fork
     random_firmware();
     begin
-      while (ticked < slots || !random_firmware_done) begin
+      while (slots_done < slots || !random_firmware_done) begin
+        int unsigned sent_before[8];
+        longint unsigned drops = model.stat_drop_plans;
+        longint unsigned carrier_drops = model.stat_scheduled_drop_plans;
+        longint unsigned rollbacks = model.stat_rollback_plans;
+        longint unsigned overflows = model.stat_overflow_plans;
+        bit every_cell = 1'b1;
+        for (int c = 0; c < Cells; c++) sent_before[c] = u_timing.sent[c];
         if (chance(1)) bad_tick();
         u_timing.run_fast_round(1'b1);
-        ticked += Cells;
-        if (ticked % 2000 < Cells) note($sformatf("%0d slots", ticked));
-        if (ticked >= slots) random_stop = 1'b1;
+        for (int c = 0; c < Cells; c++) if (u_timing.sent[c] == sent_before[c]) every_cell = 1'b0;
+        if (!every_cell) begin
+          partial_rounds++;
+          continue;
+        end
+        slots_done++;
+        if (model.stat_drop_plans != drops) drop_slots++;
+        if (model.stat_scheduled_drop_plans != carrier_drops) carrier_drop_slots++;
+        if (model.stat_rollback_plans != rollbacks) rollback_slots++;
+        if (model.stat_overflow_plans != overflows) overflow_slots++;
+        if (slots_done % 1000 == 0) note($sformatf("%0d slots", slots_done));
+        if (slots_done >= slots) random_stop = 1'b1;
       end
     end
   join
   wait_drained(64);
-  $display("TARGET2 slots=%0d plans=%0d jobs=%0d ce=%0d errors=%0d %s", ticked,
-           model.plans_checked, model.jobs_checked, model.ce_checked, model.errors,
-           (ticked >= slots && model.errors == 0 && model.plans_checked > 0) ? "PASS" : "FAIL");
+  shard = $sformatf("%s/%0d", BuildName, plusarg_or("SHARD", 1));
+  passed = slots_done >= slots && model.errors == 0 && model.plans_checked > 0;
+  share = 100.0 * real'(carrier_drop_slots) / real'(slots_done > 0 ? slots_done : 1);
+  $display("TARGET2 shard=%s slots=%0d cells=%0d partial_rounds=%0d plans=%0d jobs=%0d ce=%0d %s",
+           shard, slots_done, Cells, partial_rounds, model.plans_checked, model.jobs_checked,
+           model.ce_checked, $sformatf("errors=%0d %s", model.errors, passed ? "PASS" : "FAIL"));
+  $display("%s", $sformatf({"TARGET2 shard=%s slots_with_drop=%0d",
+                            " slots_with_scheduled_carrier_drop=%0d (%0.2f%%)",
+                            " slots_with_rollback=%0d slots_with_common_overflow=%0d",
+                            " outcomes_compared=%0d"}, shard, drop_slots, carrier_drop_slots,
+                           share, rollback_slots, overflow_slots, outcomes_compared));
   check(model.plans_checked > 0, "random_slots checked some plans");
+  check(outcomes_compared > 0, "random_slots compared plan outcomes");
+  if (CrossCarrier && sched_mask != 0)
+    check(carrier_drop_slots > 0, "a scheduled carrier dropped parts in some slot");
 endtask
 
 // idle_slots
@@ -1422,6 +1610,8 @@ task automatic test_idle_slots();
   longint unsigned worked;
   bit failed = 1'b0;
 
+  // Outcome reads between slots would wake the store
+  u_timing.outcome_hook = 1'b0;
   check(slots < 2560, "idle window shorter than the longest periodicity");
   fw_start(1);
   for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 3, 300 + c, 5);
@@ -1485,4 +1675,840 @@ task automatic test_test_mode();
   wait_drained(32);
   check(test_mode_enable_errors == 0,
         $sformatf("%0d cycles in test mode with a clock enable low", test_mode_enable_errors));
+endtask
+
+// Limits per scheduled cell
+
+function automatic bit cross_carrier_build();
+  if (CrossCarrier) return 1'b1;
+  note("no cross-carrier scheduling in this build");
+  return 1'b0;
+endfunction
+
+// A scheduled copy of the scheduling cell's rows, with the same M values and DCI sizes
+function automatic cell_cfg_t carrier_copy(cell_cfg_t base, int unsigned sched_cell,
+                                           int unsigned n_ci);
+  cell_cfg_t cfg = base;
+  cfg.scheduled = 1'b1;
+  cfg.sched_cell = 3'(sched_cell);
+  cfg.n_ci = 3'(n_ci);
+  cfg.rnti = base.rnti + 16'(n_ci + 1);
+  cfg.cell_id = base.cell_id + 10'(n_ci + 1);
+  cfg.cand_limit = 11'd1000;
+  cfg.cce_limit = 12'd2048;
+  return cfg;
+endfunction
+
+// Commits the cells of a mask, scheduling cells before the cells they schedule
+task automatic group_update(input bit [7:0] mask);
+  bit [7:0] members = '0;
+  for (int c = 0; c < Cells; c++) begin
+    if (!mask[c]) continue;
+    if (!u_timing.ticking[c]) fw_follow_cell(c, 0);
+    if (fw_cfg[c].scheduled) members[c] = 1'b1;
+  end
+  if ((mask & ~members) != '0) fw_configure_cells(mask & ~members);
+  if (members != '0) fw_configure_cells(members);
+  wait_drained(32);
+endtask
+
+task automatic group_bring_up(input bit [7:0] mask, input int unsigned epoch);
+  fw_start(epoch);
+  group_update(mask);
+  fw_set_active(mask);
+endtask
+
+// Jobs and CE requests the model matched since a mark
+longint unsigned jobs_mark;
+longint unsigned ce_mark;
+
+function automatic void mark_outputs();
+  jobs_mark = model.jobs_checked;
+  ce_mark = model.ce_checked;
+endfunction
+
+function automatic void expect_outputs(int unsigned jobs, int unsigned cces, string what);
+  check(model.jobs_checked - jobs_mark == jobs && model.ce_checked - ce_mark == cces,
+        $sformatf("%s: %0d jobs and %0d CE requests, expected %0d and %0d", what,
+                  model.jobs_checked - jobs_mark, model.ce_checked - ce_mark, jobs, cces));
+endfunction
+
+// sched_limits_example
+
+task automatic test_sched_limits_example();
+  cell_cfg_t cfg;
+  int unsigned coresets[5] = '{0, 0, 0, 1, 1};
+  int unsigned symbols[5] = '{0, 2, 4, 0, 2};
+  if (!cross_carrier_build()) begin
+    fw_start(0);
+    return;
+  end
+
+  // Sets 0 to 4 in every slot, eight candidates each on five occasions. Sets 5 to 9 repeat
+  // them with another DCI size in odd slots, with priorities interleaved, so cell 0 has 80.
+  cfg = empty_cell(1);
+  cfg.coreset[0].n_cce = 9'd8;
+  cfg.coreset[1].n_cce = 9'd8;
+  cfg.cand_limit = 11'd44;
+  for (int i = 0; i < 5; i++) begin
+    cfg.sets[i] = every_slot_set(coresets[i], symbols[i], 1'b0, 2 * i, 8'd40, 8'd0,
+                                 levels(8, 0, 0, 0, 0));
+    cfg.sets[5+i] = every_slot_set(coresets[i], symbols[i], 1'b0, 2 * i + 1, 8'd52, 8'd0,
+                                   levels(8, 0, 0, 0, 0));
+    cfg.sets[5+i].periodicity = 12'd2;
+    cfg.sets[5+i].offset = 12'd1;
+  end
+  fw_cfg[0] = cfg;
+  fw_cfg[1] = carrier_copy(cfg, 0, 1);
+  fw_cfg[1].cand_limit = 11'd44;
+  for (int i = 0; i < 5; i++) begin
+    fw_cfg[1].sets[i].dci_size0 = 8'd44;
+    fw_cfg[1].sets[5+i].enable = 1'b0;
+  end
+  group_bring_up(8'h03, 1);
+  traffic_clean();
+
+  for (int i = 0; i < 6; i++) begin
+    mark_outputs();
+    u_timing.run_slots(1, 3000);
+    if (u_timing.last_slot[0] % 2 == 1) begin
+      expect_outcome(0, 0, 40, 24, 5, "80 candidates against 44");
+      expect_outputs(80, 40, "odd slot");
+    end else begin
+      expect_outcome(0, 0, 40, 40, 0, "40 candidates against 44");
+      expect_outputs(80, 40, "even slot");
+    end
+    expect_outcome(1, 0, 40, 40, 0, "40 candidates against 44");
+  end
+endtask
+
+// sched_identical_carriers
+
+task automatic identical_slot(input string what);
+  bit [31:0] own_word;
+  bit [31:0] other_word;
+  bit [31:0] slot_word;
+  mark_outputs();
+  u_timing.run_slots(1, 3000);
+  wait_drained(48);
+  repeat (24) @(posedge clk);
+  rd(counter_reg(0, OffLastPlan), own_word);
+  rd(counter_reg(1, OffLastPlan), other_word);
+  rd(counter_reg(0, OffLastPlanSlot), slot_word);
+  if (slot_word != plan_slot_word(0)) return;
+  check(own_word == other_word,
+        $sformatf("%s: identical carriers count alike, LAST_PLAN 0x%08h and 0x%08h", what,
+                  own_word, other_word));
+  expect_outputs(own_word[15:0], own_word[27:16], what);
+endtask
+
+task automatic test_sched_identical_carriers();
+  cell_cfg_t cfg;
+  if (!cross_carrier_build()) begin
+    fw_start(0);
+    return;
+  end
+
+  // Set 0 covers its CORESET at L = 2 and 4, so it has 24 candidates whatever Y is
+  cfg = empty_cell(1);
+  cfg.coreset[0].n_cce = 9'd16;
+  cfg.n_ci = 3'd2;
+  cfg.sets[0] = every_slot_set(0, 0, 1'b0, 0, 8'd40, 8'd56, levels(0, 8, 4, 0, 0));
+  cfg.sets[1] = every_slot_set(1, 0, 1'b0, 1, 8'd40, 8'd0, levels(4, 2, 2, 1, 1));
+  cfg.sets[2] = every_slot_set(2, 3, 1'b0, 2, 8'd44, 8'd0, levels(3, 3, 2, 1, 0));
+  fw_cfg[0] = cfg;
+  fw_cfg[1] = carrier_copy(cfg, 0, 2);
+  group_bring_up(8'h03, 1);
+  traffic_clean();
+  for (int i = 0; i < 4; i++) identical_slot("directed rows");
+
+  // Random user-specific rows, copied to the scheduled carrier
+  for (int round = 0; round < 3; round++) begin
+    cfg = busy_cell(1, LimitLoose);
+    for (int k = 0; k < NumSets; k++) cfg.sets[k].common = 1'b0;
+    fw_cfg[0] = cfg;
+    fw_cfg[1] = carrier_copy(cfg, 0, cfg.n_ci);
+    group_update(8'h03);
+    for (int i = 0; i < 6; i++) identical_slot($sformatf("random rows %0d", round));
+  end
+endtask
+
+// sched_shared_rollback
+
+task automatic test_sched_shared_rollback();
+  cell_cfg_t cfg;
+  if (!cross_carrier_build()) begin
+    fw_start(0);
+    return;
+  end
+
+  // Cell 0 keeps 20 candidates on three occasions. Cell 1 has the same rows, and its second
+  // part adds a DCI size, so it brings 8 shared and 8 new candidates and overflows.
+  cfg = empty_cell(1);
+  for (int p = 0; p < NumCoresets; p++) cfg.coreset[p].n_cce = 9'd8;
+  cfg.sets[0] = every_slot_set(0, 0, 1'b0, 0, 8'd40, 8'd0, levels(8, 0, 0, 0, 0));
+  cfg.sets[1] = every_slot_set(1, 0, 1'b0, 1, 8'd40, 8'd0, levels(8, 0, 0, 0, 0));
+  cfg.sets[2] = every_slot_set(2, 0, 1'b0, 2, 8'd40, 8'd0, levels(0, 4, 0, 0, 0));
+  fw_cfg[0] = cfg;
+  fw_cfg[1] = carrier_copy(cfg, 0, 1);
+  fw_cfg[1].sets[1].dci_size1 = 8'd48;
+  fw_cfg[1].cand_limit = 11'd12;
+  group_bring_up(8'h03, 1);
+  traffic_clean();
+  for (int i = 0; i < 3; i++) begin
+    mark_outputs();
+    u_timing.run_slots(1, 3000);
+    expect_outcome(0, 0, 20, 24, 0, "scheduling cell fits");
+    expect_outcome(1, 0, 8, 8, 2, "candidate limit 12");
+    expect_outputs(20, 24, "rollback of shared and new candidates");
+  end
+
+  // The same on the CCE limit
+  fw_cfg[1].cand_limit = 11'd1000;
+  fw_cfg[1].cce_limit = 12'd12;
+  group_update(8'h02);
+  for (int i = 0; i < 3; i++) begin
+    mark_outputs();
+    u_timing.run_slots(1, 3000);
+    expect_outcome(0, 0, 20, 24, 0, "scheduling cell fits");
+    expect_outcome(1, 0, 8, 8, 2, "CCE limit 12");
+    expect_outputs(20, 24, "rollback on the CCE limit");
+  end
+
+  // Cell 0 monitors half of set 1's positions, so cells 1 and 2 each bring four shared and four
+  // new candidates there, and both roll back in the same plan
+  fw_cfg[0].sets[1].m = levels(4, 0, 0, 0, 0);
+  fw_cfg[1] = carrier_copy(cfg, 0, 1);
+  fw_cfg[1].cand_limit = 11'd12;
+  fw_cfg[2] = carrier_copy(cfg, 0, 2);
+  fw_cfg[2].cand_limit = 11'd8;
+  group_update(8'h07);
+  fw_set_active(8'h07);
+  for (int i = 0; i < 4; i++) begin
+    mark_outputs();
+    u_timing.run_slots(1, 3000);
+    expect_outcome(0, 0, 16, 20, 0, "scheduling cell fits");
+    expect_outcome(1, 0, 8, 8, 2, "candidate limit 12, half shared");
+    expect_outcome(2, 0, 8, 8, 2, "candidate limit 8, half shared");
+    expect_outputs(16, 20, "two carriers rolled back");
+  end
+endtask
+
+// sched_common_overflow
+
+task automatic test_sched_common_overflow();
+  cell_cfg_t cfg;
+  if (!cross_carrier_build()) begin
+    fw_start(0);
+    return;
+  end
+
+  // Cell 0's common sets give 50 candidates on 34 CCEs whatever Y is, against a limit of 44.
+  // Cell 1's parts give 28 on 16 CCEs.
+  cfg = empty_cell(1);
+  cfg.coreset[0].n_cce = 9'd32;
+  cfg.coreset[1].n_cce = 9'd8;
+  cfg.coreset[2].n_cce = 9'd8;
+  cfg.cand_limit = 11'd44;
+  cfg.sets[0] = every_slot_set(0, 0, 1'b1, 0, 8'd40, 8'd56, levels(8, 8, 8, 0, 0));
+  cfg.sets[1] = every_slot_set(1, 0, 1'b1, 0, 8'd40, 8'd0, levels(2, 0, 0, 0, 0));
+  cfg.sets[2] = every_slot_set(2, 0, 1'b0, 0, 8'd40, 8'd0, levels(8, 0, 0, 0, 0));
+  cfg.sets[3] = every_slot_set(2, 3, 1'b0, 1, 8'd40, 8'd0, levels(8, 4, 0, 0, 0));
+  fw_cfg[0] = cfg;
+  fw_cfg[1] = carrier_copy(cfg, 0, 1);
+  fw_cfg[1].sets[2].dci_size1 = 8'd48;
+  fw_cfg[1].cand_limit = 11'd44;
+  group_bring_up(8'h03, 1);
+  traffic_clean();
+  fw_clear_irq();
+  for (int i = 0; i < 3; i++) begin
+    u_timing.run_slots(1, 3000);
+    expect_outcome(0, 0, 50, 34, 2, "common overflow");
+    expect_outcome(1, 0, 28, 16, 0, "scheduled carrier fits");
+  end
+  rd_expect(RegIrqStatus, 32'h4, 32'h4, "IRQ_STATUS.common_overflow");
+  rd_expect(counter_reg(0, OffCellEvents), 32'h3, 32'h3, "cell 0 common_overflow and set_dropped");
+  rd_expect(counter_reg(1, OffCellEvents), 32'h0, 32'h3, "cell 1 has neither event");
+  rd_expect(counter_reg(1, OffCommonOverflows), 32'd0, '1, "cell 1 COMMON_OVERFLOWS");
+
+  // Cell 1 over its own limit as well
+  fw_cfg[1].cand_limit = 11'd20;
+  group_update(8'h02);
+  for (int i = 0; i < 3; i++) begin
+    u_timing.run_slots(1, 3000);
+    expect_outcome(0, 0, 50, 34, 2, "common overflow");
+    expect_outcome(1, 0, 16, 8, 1, "scheduled carrier over 20");
+  end
+  rd_expect(counter_reg(1, OffCellEvents), 32'h2, 32'h3, "cell 1 set_dropped only");
+endtask
+
+// sched_zero_limits
+
+task automatic test_sched_zero_limits();
+  cell_cfg_t cfg;
+  if (!cross_carrier_build()) begin
+    fw_start(0);
+    return;
+  end
+
+  // Cell 0 keeps 14 candidates on 24 CCEs. Cell 1 repeats its candidates with a candidate limit
+  // of 0, so only LAST_PLAN shows the drop. Cell 2 has its own DCI size and a CCE limit of 0.
+  cfg = empty_cell(1);
+  cfg.coreset[0].n_cce = 9'd8;
+  cfg.coreset[1].n_cce = 9'd8;
+  cfg.sets[0] = every_slot_set(0, 0, 1'b1, 0, 8'd40, 8'd0, levels(0, 4, 0, 0, 0));
+  cfg.sets[1] = every_slot_set(1, 0, 1'b0, 0, 8'd40, 8'd0, levels(8, 0, 0, 0, 0));
+  cfg.sets[2] = every_slot_set(0, 4, 1'b0, 1, 8'd44, 8'd0, levels(0, 0, 2, 0, 0));
+  fw_cfg[0] = cfg;
+  fw_cfg[1] = carrier_copy(cfg, 0, 1);
+  fw_cfg[1].cand_limit = 11'd0;
+  fw_cfg[2] = carrier_copy(cfg, 0, 2);
+  fw_cfg[2].cce_limit = 12'd0;
+  fw_cfg[2].sets[1].dci_size0 = 8'd48;
+  fw_cfg[2].sets[2].dci_size0 = 8'd48;
+  group_bring_up(8'h07, 1);
+  traffic_clean();
+  for (int i = 0; i < 3; i++) begin
+    mark_outputs();
+    u_timing.run_slots(1, 3000);
+    expect_outcome(0, 0, 14, 24, 0, "limits loose");
+    expect_outcome(1, 0, 0, 0, 2, "candidate limit 0");
+    expect_outcome(2, 0, 0, 0, 2, "CCE limit 0");
+    expect_outputs(14, 24, "zero limits");
+  end
+
+  // Cell 0 at a candidate limit of 0 overflows on its common set
+  fw_cfg[0].cand_limit = 11'd0;
+  group_update(8'h01);
+  for (int i = 0; i < 3; i++) begin
+    mark_outputs();
+    u_timing.run_slots(1, 3000);
+    expect_outcome(0, 0, 4, 8, 2, "common overflow at limit 0");
+    expect_outcome(1, 0, 0, 0, 2, "candidate limit 0");
+    expect_outcome(2, 0, 0, 0, 2, "CCE limit 0");
+    expect_outputs(4, 8, "common overflow, zero limits");
+  end
+
+  // Both limits 0 on cell 1, cell 2 loose again
+  fw_cfg[1].cce_limit = 12'd0;
+  fw_cfg[2].cce_limit = 12'd2048;
+  group_update(8'h06);
+  for (int i = 0; i < 3; i++) begin
+    mark_outputs();
+    u_timing.run_slots(1, 3000);
+    expect_outcome(0, 0, 4, 8, 2, "common overflow at limit 0");
+    expect_outcome(1, 0, 0, 0, 2, "both limits 0");
+    expect_outcome(2, 0, 10, 16, 0, "limits loose");
+    expect_outputs(14, 24, "cell 2 kept");
+  end
+endtask
+
+// sched_p2
+
+task automatic test_sched_p2();
+  cell_cfg_t cfg;
+  if (!cross_carrier_build()) begin
+    fw_start(0);
+    return;
+  end
+
+  // N = 16, L = 8, M = 2: both carriers start at CCEs 0 and 8 whatever Y and n_CI are
+  cfg = empty_cell(1);
+  cfg.coreset[0].n_cce = 9'd16;
+  cfg.n_ci = 3'd0;
+  cfg.sets[0] = every_slot_set(0, 0, 1'b0, 0, 8'd40, 8'd56, levels(0, 0, 0, 2, 0));
+  fw_cfg[0] = cfg;
+  fw_cfg[1] = carrier_copy(cfg, 0, 1);
+  fw_cfg[1].cand_limit = 11'd3;
+  group_bring_up(8'h03, 1);
+  traffic_clean();
+  for (int i = 0; i < 4; i++) begin
+    mark_outputs();
+    u_timing.run_slots(1, 3000);
+    expect_outcome(0, 0, 4, 16, 0, "four candidates");
+    expect_outcome(1, 0, 0, 0, 1, "four candidates against 3");
+    expect_outputs(4, 16, "P2");
+  end
+endtask
+
+// p1_consecutive
+
+task automatic test_p1_consecutive();
+  cell_cfg_t cfg;
+  int unsigned coresets[5] = '{0, 0, 0, 1, 1};
+  int unsigned symbols[5] = '{0, 2, 4, 0, 2};
+  int unsigned prios[5] = '{0, 1, 2, 4, 5};
+
+  // 40 candidates on five occasions in every slot, and set 5 with 10 more in odd slots at the
+  // fourth priority. An odd slot keeps 42 and drops set 4.
+  cfg = empty_cell(1);
+  cfg.coreset[0].n_cce = 9'd8;
+  cfg.coreset[1].n_cce = 9'd8;
+  cfg.coreset[2].n_cce = 9'd16;
+  cfg.cand_limit = 11'd44;
+  for (int i = 0; i < 5; i++)
+    cfg.sets[i] = every_slot_set(coresets[i], symbols[i], 1'b0, prios[i], 8'd40, 8'd0,
+                                 levels(8, 0, 0, 0, 0));
+  cfg.sets[5] = every_slot_set(2, 0, 1'b0, 3, 8'd40, 8'd0, levels(8, 2, 0, 0, 0));
+  cfg.sets[5].periodicity = 12'd2;
+  cfg.sets[5].offset = 12'd1;
+  fw_cfg[0] = cfg;
+  bring_up(8'h01, 1);
+  traffic_clean();
+  for (int i = 0; i < 8; i++) begin
+    u_timing.run_slots(1, 3000);
+    if (u_timing.last_slot[0] % 2 == 1)
+      expect_outcome(0, 0, 42, 0, 1, "50 candidates after 40", 32'hF000_FFFF);
+    else expect_outcome(0, 0, 40, 40, 0, "40 candidates after 50");
+  end
+endtask
+
+// settings_queue
+
+bit [31:0] state_word;
+
+// Answers a job of the cell with a found DCI and reads CELL_STATE once the restart has landed
+task automatic answer_and_read(input int unsigned cell_index, input bit [2:0] indication,
+                               input string what);
+  bit sent;
+  u_lanes.answer_carrier(cell_index, 1'b1, indication, sent);
+  check(sent, $sformatf("a job of cell %0d to answer %s", cell_index, what));
+  repeat (20) @(posedge clk);
+  rd(counter_reg(cell_index, OffCellState), state_word);
+endtask
+
+task automatic test_settings_queue();
+  cell_cfg_t cfg;
+  bit [31:0] status;
+  if (Cells < 8) begin
+    note("the tick queue is held by many cells only in the flagship build");
+    fw_start(0);
+    return;
+  end
+
+  // Cell 0 plans a common set, a set for each group and a set that skipping mutes. It starts
+  // with no delays, one-slot skips and no fallback.
+  cfg = empty_cell(1);
+  cfg.sets[0] = every_slot_set(0, 0, 1'b1, 0, 8'd40, 8'd0, levels(0, 0, 2, 1, 0));
+  cfg.sets[1] = every_slot_set(1, 0, 1'b0, 0, 8'd40, 8'd0, levels(2, 2, 0, 0, 0));
+  cfg.sets[1].group_mask = 2'b01;
+  cfg.sets[2] = every_slot_set(2, 0, 1'b0, 1, 8'd52, 8'd0, levels(2, 1, 1, 0, 0));
+  cfg.sets[2].group_mask = 2'b10;
+  cfg.sets[3] = every_slot_set(1, 4, 1'b0, 2, 8'd40, 8'd0, levels(1, 1, 1, 1, 0));
+  cfg.switch_delay = 4'd0;
+  cfg.skip_delay = 4'd0;
+  cfg.fallback_delay = 4'd0;
+  cfg.fallback_timer = 16'd0;
+  for (int i = 0; i < 3; i++) cfg.skip_duration[i] = 8'd1;
+  fw_cfg[0] = cfg;
+  for (int c = 1; c < Cells; c++) fw_cfg[c] = smoke_cell(1);
+  bring_up(all_cells(), 1);
+  traffic_clean();
+
+  // Jobs of cell 0 stay in the lanes to be answered later
+  u_lanes.keep_carriers = 8'h01;
+  u_timing.run_slots(3, 3000);
+  wait_drained(32);
+  check(u_lanes.pending_for(0) >= 6, "jobs of cell 0 left to answer");
+
+  // New delays, skip durations and fallback timer, committed while the block is idle
+  cfg.switch_delay = 4'd2;
+  cfg.skip_delay = 4'd1;
+  cfg.fallback_delay = 4'd1;
+  cfg.fallback_timer = 16'd3;
+  cfg.skip_duration[0] = 8'd4;
+  cfg.skip_duration[1] = 8'd5;
+  cfg.skip_duration[2] = 8'd6;
+  fw_update_cell(0, cfg);
+  fw_cfg[0] = cfg;
+  fw_request_commit(0, status);
+  check(status[0], "feedback settings commit pending");
+
+  // Streams stalled, so that seven plans of the other cells fill the plan contexts and the
+  // tick carrying the commit waits in the queue for more than a slot
+  u_timing.throttle = 1'b0;
+  u_lanes.freeze = 1'b1;
+  u_estimator.freeze = 1'b1;
+  for (int c = 1; c < Cells; c++) u_timing.tick_cell_now(c);
+  repeat (50) @(posedge clk);
+  u_timing.tick_cell_now(0);
+  note($sformatf("cell 0 slot %0d carries the commit", u_timing.last_slot[0]));
+  repeat (40) @(posedge clk);
+  rd(counter_reg(0, OffCellState), state_word);
+  answer_and_read(0, 3'd2, "with a switch to group 1 after the carrying tick");
+  answer_and_read(0, 3'd0, "with nothing after the carrying tick");
+  repeat (3000) @(posedge clk);
+  fw_cell_status(0, status);
+  check(status[0], "commit still pending while its tick waits in the queue");
+
+  // The cell's next tick while the carrying tick is still queued, then results under the new
+  // settings
+  u_timing.tick_cell_now(0);
+  note($sformatf("cell 0 slot %0d ticks while the carrying tick waits", u_timing.last_slot[0]));
+  repeat (40) @(posedge clk);
+  rd(counter_reg(0, OffCellState), state_word);
+  answer_and_read(0, 3'd5, "with a skip after the next tick");
+  answer_and_read(0, 3'd0, "with nothing after the next tick");
+  for (int c = 1; c < 4; c++) u_timing.tick_cell_now(c);
+  repeat (3000) @(posedge clk);
+  u_timing.tick_cell_now(0);
+  note($sformatf("cell 0 slot %0d ticks", u_timing.last_slot[0]));
+  repeat (40) @(posedge clk);
+  rd(counter_reg(0, OffCellState), state_word);
+  answer_and_read(0, 3'd1, "with a switch to group 0 after the third tick");
+
+  // Streams released. The state of every later tick is compared with the model.
+  u_lanes.freeze = 1'b0;
+  u_estimator.freeze = 1'b0;
+  wait_drained(32);
+  u_timing.throttle = 1'b1;
+  fw_wait_commit(0, 50, status);
+  check(status[1] && !status[2], "feedback settings commit took effect");
+  u_lanes.keep_carriers = '0;
+  for (int i = 0; i < 12; i++) begin
+    u_timing.run_slots(1, 3000);
+    rd(counter_reg(0, OffCellState), state_word);
+  end
+
+  // The same rule without a queue: results taken after the swap but before the cell's next tick
+  // still use the settings of the carrying tick
+  u_lanes.keep_carriers = 8'h01;
+  u_timing.run_slots(2, 3000);
+  wait_drained(32);
+  cfg.switch_delay = 4'd1;
+  cfg.skip_delay = 4'd3;
+  cfg.fallback_delay = 4'd2;
+  cfg.fallback_timer = 16'd5;
+  cfg.skip_duration[0] = 8'd2;
+  cfg.skip_duration[1] = 8'd3;
+  cfg.skip_duration[2] = 8'd7;
+  fw_update_cell(0, cfg);
+  fw_cfg[0] = cfg;
+  fw_request_commit(0, status);
+  check(status[0], "second feedback settings commit pending");
+  u_timing.tick_cell_now(0);
+  note($sformatf("cell 0 slot %0d carries the second commit", u_timing.last_slot[0]));
+  fw_wait_commit(0, 50, status);
+  check(status[1] && !status[2], "second feedback settings commit took effect");
+  answer_and_read(0, 3'd4, "with a skip after the swap");
+  answer_and_read(0, 3'd2, "with a switch to group 1 after the swap");
+  u_timing.tick_cell_now(0);
+  repeat (40) @(posedge clk);
+  rd(counter_reg(0, OffCellState), state_word);
+  answer_and_read(0, 3'd6, "with a skip after the next tick");
+  u_lanes.keep_carriers = '0;
+  for (int i = 0; i < 12; i++) begin
+    u_timing.run_slots(1, 3000);
+    rd(counter_reg(0, OffCellState), state_word);
+  end
+
+  // Commits carried by consecutive ticks, each with new delays, and indications between them
+  u_lanes.keep_carriers = 8'h01;
+  u_timing.run_slots(2, 3000);
+  wait_drained(32);
+  for (int round = 0; round < 3; round++) begin
+    cfg.switch_delay = 4'(urange(0, 4));
+    cfg.skip_delay = 4'(urange(0, 4));
+    cfg.fallback_delay = 4'(urange(0, 3));
+    cfg.fallback_timer = 16'(urange(0, 6));
+    for (int i = 0; i < 3; i++) cfg.skip_duration[i] = 8'(urange(1, 6));
+    fw_update_cell(0, cfg);
+    fw_cfg[0] = cfg;
+    fw_request_commit(0, status);
+    check(status[0], $sformatf("commit %0d of a row pending", round));
+    u_timing.tick_cell_now(0);
+    note($sformatf("cell 0 slot %0d carries commit %0d of a row", u_timing.last_slot[0], round));
+    fw_wait_commit(0, 50, status);
+    answer_and_read(0, 3'(4 + round), "with a skip between commits");
+    answer_and_read(0, (round % 2 == 0) ? 3'd2 : 3'd1, "with a switch between commits");
+  end
+  u_lanes.keep_carriers = '0;
+  for (int i = 0; i < 16; i++) begin
+    u_timing.run_slots(1, 3000);
+    rd(counter_reg(0, OffCellState), state_word);
+  end
+
+  // A skip falling due at the carrying tick, and a new bank with the fallback timer off and a
+  // skip duration of 0
+  cfg.switch_delay = 4'd0;
+  cfg.skip_delay = 4'd1;
+  cfg.fallback_delay = 4'd0;
+  cfg.fallback_timer = 16'd4;
+  for (int i = 0; i < 3; i++) cfg.skip_duration[i] = 8'd7;
+  fw_update_cell(0, cfg);
+  fw_cfg[0] = cfg;
+  fw_request_commit(0, status);
+  u_timing.run_slots(1, 3000);
+  fw_wait_commit(0, 50, status);
+  u_lanes.keep_carriers = 8'h01;
+  u_timing.run_slots(2, 3000);
+  wait_drained(32);
+  answer_and_read(0, 3'd4, "with a skip due at the carrying tick");
+  u_timing.tick_cell_now(0);
+  cfg.skip_delay = 4'd13;
+  cfg.fallback_timer = 16'd0;
+  cfg.skip_duration[0] = 8'd0;
+  cfg.skip_duration[1] = 8'd9;
+  cfg.skip_duration[2] = 8'd2;
+  fw_update_cell(0, cfg);
+  fw_cfg[0] = cfg;
+  fw_request_commit(0, status);
+  u_timing.tick_cell_now(0);
+  note($sformatf("cell 0 slot %0d carries the commit that stops the timer", u_timing.last_slot[0]));
+  fw_wait_commit(0, 50, status);
+  answer_and_read(0, 3'd0, "with nothing after the carrying tick");
+  repeat (64) @(posedge clk);
+  rd(counter_reg(0, OffCellState), state_word);
+
+  // And back: the timer is off at the carrying tick and on in the new bank
+  u_timing.tick_cell_now(0);
+  cfg.fallback_timer = 16'd4;
+  cfg.fallback_delay = 4'd9;
+  fw_update_cell(0, cfg);
+  fw_cfg[0] = cfg;
+  fw_request_commit(0, status);
+  u_timing.tick_cell_now(0);
+  note($sformatf("cell 0 slot %0d carries the commit that starts the timer", u_timing.last_slot[0]));
+  fw_wait_commit(0, 50, status);
+  answer_and_read(0, 3'd0, "with nothing after the carrying tick");
+  answer_and_read(0, 3'd2, "with a switch to group 1 after the carrying tick");
+  u_lanes.keep_carriers = '0;
+  for (int i = 0; i < 6; i++) begin
+    u_timing.run_slots(1, 3000);
+    rd(counter_reg(0, OffCellState), state_word);
+  end
+endtask
+
+// late_order
+
+function automatic bit presents_cell(int unsigned lane, int unsigned cell_index);
+  bit [127:0] wide = 128'(job_tdata[lane]);
+  return job_tvalid[lane] && wide[18:16] == 3'(cell_index);
+endfunction
+
+bit lane_caught;
+bit lane_search_done;
+
+// Freezes a lane in a cycle where it presents a job of the given cell's plan, so that the plan's
+// last beat there waits. Gives up after max_cycles.
+task automatic freeze_lane_on(input int unsigned lane, input int unsigned cell_index,
+                              input int unsigned max_cycles);
+  lane_caught = 1'b0;
+  for (int i = 0; i < max_cycles && !lane_caught; i++) begin
+    @(negedge clk);
+    if (presents_cell(lane, cell_index)) begin
+      u_lanes.busy_percent[lane] = 100;
+      @(posedge clk);
+      @(negedge clk);
+      lane_caught = presents_cell(lane, cell_index) && !job_tready[lane];
+      if (!lane_caught) u_lanes.busy_percent[lane] = 0;
+    end
+  end
+  lane_search_done = 1'b1;
+endtask
+
+task automatic test_late_order();
+  int unsigned done = 0;
+  longint unsigned held_cycles = 6000;
+  if (Lanes < 2) begin
+    note("one lane in this build");
+    fw_start(0);
+    return;
+  end
+
+  // A long plan on cell 0 and a short one on cell 1, ticked back to back
+  fw_cfg[0] = worst_cell(1, 1'b0);
+  fw_cfg[1] = smoke_cell(1);
+  late_seen[0] = 0;
+  late_seen[1] = 0;
+  bring_up(8'h03, 1);
+  traffic_clean();
+  wr(RegDeadline, 32'd2500);
+  fw_set_active(8'h00);
+  u_timing.run_slots(2, 2000);
+
+  for (int attempt = 0; attempt < 8 && done < 4; attempt++) begin
+    int unsigned lane = done % 2;
+    longint unsigned newer_tick;
+    wait_drained(32);
+    u_timing.throttle = 1'b0;
+    fw_set_active(8'h03);
+    plan_timing_reset();
+    plan_timing_on = 1'b1;
+    lane_search_done = 1'b0;
+    fork
+      freeze_lane_on(lane, 0, 3000);
+    join_none
+    u_timing.tick_cell_now(0);
+    u_timing.tick_cell_now(1);
+    newer_tick = cycle;
+    wait (lane_search_done);
+    if (lane_caught) begin
+      note($sformatf("lane %0d holds a job of cell 0's plan", lane));
+      while (cycle - newer_tick < held_cycles) @(posedge clk);
+    end
+    u_lanes.busy_percent[lane] = 0;
+    wait_drained(32);
+    plan_timing_on = 1'b0;
+    fw_set_active(8'h00);
+    u_timing.throttle = 1'b1;
+    if (lane_caught) done++;
+    for (int c = 0; c < 2; c++)
+      for (int s = 0; s < 128; s++)
+        if (plan_open[c][s]) begin
+          note($sformatf("cell %0d slot %0d finished %0d cycles after its tick", c, s,
+                         plan_done_cycle[c][s] - plan_tick_cycle[c][s]));
+          if (plan_done_cycle[c][s] - plan_tick_cycle[c][s] > 2500) late_seen[c]++;
+        end
+    rd_expect(counter_reg(0, OffLatePlans), late_seen[0], '1, "LATE_PLANS of cell 0, older plan");
+    rd_expect(counter_reg(1, OffLatePlans), late_seen[1], '1, "LATE_PLANS of cell 1, newer plan");
+  end
+  check(done >= 2, $sformatf("an older plan held on a lane in %0d attempts", done));
+  rd(RegIrqStatus, state_word);
+endtask
+
+// id_exhaustion
+
+// Common sets only, on eight occasions of N = 256, with eight DCI sizes: 2,560 jobs a plan
+function automatic cell_cfg_t exhaust_cell(int unsigned numerology);
+  cell_cfg_t cfg = empty_cell(numerology);
+  cfg.coreset[0].n_cce = 9'd256;
+  cfg.cand_limit = 11'd1000;
+  for (int k = 0; k < 4; k++) begin
+    cfg.sets[k] = every_slot_set(0, 0, 1'b1, 0, 8'(30 + 2 * k), 8'(31 + 2 * k),
+                                 levels(8, 8, 8, 8, 8));
+    cfg.sets[k].symbols = 14'h00FF;
+  end
+  return cfg;
+endfunction
+
+// One slot in which every cell plans 2,560 jobs, more than the ids of the build, then slots with
+// nothing to plan. Results of a slot come only once the slot is on air.
+task automatic exhaust_ids(input int unsigned epoch, input int unsigned numerology,
+                           input int unsigned slot_cycles, input int unsigned deadline);
+  bit [31:0] data;
+  fw_start(epoch, deadline);
+  for (int c = 0; c < Cells; c++) begin
+    fw_cfg[c] = exhaust_cell(numerology);
+    fw_cfg[c].rnti = 16'(100 + c);
+    u_timing.set_cell(c, numerology, 500 + c, 0);
+  end
+  fw_configure_cells(all_cells());
+  traffic_clean();
+  u_lanes.hold_until_air = 1'b1;
+  u_lanes.capacity = IdsPerLane + 4096;
+  wait_drained(32);
+
+  fw_set_active(all_cells());
+  u_timing.throttle = 1'b0;
+  plan_timing_reset();
+  plan_timing_on = 1'b1;
+  fork
+    u_timing.run_slots(1, slot_cycles);
+    begin
+      repeat (4000) @(posedge clk);
+      fw_set_active(8'h00);
+    end
+  join
+  note($sformatf("%0d jobs in the lanes when the slot goes on air", u_lanes.pending.size()));
+  u_timing.run_slots(3, slot_cycles);
+  u_timing.throttle = 1'b1;
+  wait_drained(64);
+  plan_timing_on = 1'b0;
+  for (int c = 0; c < Cells; c++)
+    for (int s = 0; s < 128; s++)
+      if (plan_open[c][s] && plan_done_cycle[c][s] != plan_tick_cycle[c][s])
+        note($sformatf("cell %0d slot %0d finished %0d cycles after its tick", c, s,
+                       plan_done_cycle[c][s] - plan_tick_cycle[c][s]));
+
+  for (int c = 0; c < Cells; c++)
+    rd_expect(counter_reg(c, OffCommonOverflows), 32'd1, '1,
+              $sformatf("cell %0d COMMON_OVERFLOWS", c));
+  rd(counter_reg(Cells - 1, OffLatePlans), data);
+  check(data == 32'd1, $sformatf("numerology %0d: cell %0d LATE_PLANS %0d, expected 1",
+                                 numerology, Cells - 1, data));
+  rd_expect(RegIrqStatus, 32'hC, 32'hC, "IRQ_STATUS.common_overflow and late_plan");
+  u_lanes.hold_until_air = 1'b0;
+endtask
+
+task automatic test_id_exhaustion();
+  exhaust_ids(1, 3, Target3SlotCycles, 8000);
+
+  // At numerology 1 the wait is a slot of 212,500 cycles, which is 15,892 modulo 2^16, under a
+  // DEADLINE of 20,000. The plan is late all the same.
+  wait_drained(64);
+  reset_dut(6);
+  exhaust_ids(2, 1, 4 * Target3SlotCycles, 20000);
+endtask
+
+// Configuration as firmware last wrote it, printed for a failure's report with +DUMP_AT=cycle
+function automatic void dump_config();
+  for (int c = 0; c < Cells; c++) begin
+    cell_cfg_t cfg = fw_cfg[c];
+    $display("cell %0d: configured %0d active %0d scheduled %0d by %0d n_ci %0d limits %0d %0d",
+             c, fw_configured[c], fw_active[c], cfg.scheduled, cfg.sched_cell, cfg.n_ci,
+             cfg.cand_limit, cfg.cce_limit);
+    $display("  delays %0d %0d %0d timer %0d skips %0d %0d %0d", cfg.switch_delay,
+             cfg.skip_delay, cfg.fallback_delay, cfg.fallback_timer, cfg.skip_duration[0],
+             cfg.skip_duration[1], cfg.skip_duration[2]);
+    for (int p = 0; p < NumCoresets; p++)
+      if (cfg.coreset[p].enable)
+        $display("  coreset %0d: n_cce %0d duration %0d", p, cfg.coreset[p].n_cce,
+                 cfg.coreset[p].duration);
+    for (int k = 0; k < NumSets; k++) begin
+      search_set_t s = cfg.sets[k];
+      if (!s.enable) continue;
+      $display("%s", $sformatf({"  set %0d: common %0d prio %0d coreset %0d symbols %04h",
+                                " groups %b period %0d offset %0d duration %0d sizes %0d %0d",
+                                " M %0d %0d %0d %0d %0d"}, k, s.common, s.prio, s.coreset,
+                               s.symbols, s.group_mask, s.periodicity, s.offset, s.duration,
+                               s.dci_size0, s.dci_size1, s.m[0], s.m[1], s.m[2], s.m[3], s.m[4]));
+    end
+  end
+endfunction
+
+// active_mid_plan
+
+// CELL_ACTIVE is sampled when a tick is accepted. Clearing a bit while the plan still runs, or
+// while its tick still waits in the queue, must change nothing in the plan, for the scheduling
+// cell and for a scheduled carrier alike.
+task automatic test_active_mid_plan();
+  bit [7:0] mask = CrossCarrier ? 8'h3F : 8'h01;
+  fw_cfg[0] = worst_cell(1, 1'b0);
+  if (CrossCarrier) begin
+    fw_cfg[1] = carrier_copy(fw_cfg[0], 0, 1);
+    for (int c = 2; c < 6; c++) begin
+      fw_cfg[c] = worst_cell(1, 1'b0);
+      fw_cfg[c].rnti = 16'(16'h2222 + c);
+    end
+  end
+  group_bring_up(mask, 1);
+  traffic_clean();
+  u_lanes.set_busy(60);
+  u_estimator.busy_percent = 60;
+  for (int i = 0; i < 12; i++) begin
+    bit queued = CrossCarrier && i % 2 == 1;
+    bit [7:0] cleared = (CrossCarrier && i % 4 == 1) ? 8'h02 : 8'h03 & mask;
+    fw_set_active(mask);
+    wait_drained(32);
+    if (queued) begin
+      // Four plans ahead of cell 0's, with the streams stalled
+      u_timing.throttle = 1'b0;
+      u_lanes.freeze = 1'b1;
+      u_estimator.freeze = 1'b1;
+      for (int c = 2; c < 6; c++) u_timing.tick_cell_now(c);
+    end
+    u_timing.tick_cell_now(0);
+    repeat (urange(10, 900)) @(posedge clk);
+    check(model.pending_plans() != 0, "plan still open when CELL_ACTIVE changes");
+    fw_set_active(mask & ~cleared);
+    u_lanes.freeze = 1'b0;
+    u_estimator.freeze = 1'b0;
+    u_timing.throttle = 1'b1;
+    wait_drained(32);
+    repeat (24) @(posedge clk);
+    read_outcomes(1'b1);
+  end
+  fw_set_active(mask);
+  u_timing.run_slots(3, 3000);
 endtask

@@ -37,7 +37,20 @@ module cal_timing_unit #(
   int unsigned tokens = 8;
   int unsigned refill_count;
 
+  // Outcome reads between slots. run_slot and run_fast_round hand the rest of the slot to the
+  // testbench, which reads the per-cell plan outcome once the block has settled.
+  bit outcome_hook = 1'b1;
+  int unsigned outcome_budget;
+  int unsigned outcome_requests;
+  int unsigned outcome_served;
+  longint unsigned now;
+
+  // Slot of each cell's latest tick
+  int unsigned last_frame[8];
+  int unsigned last_slot[8];
+
   always @(posedge clk) begin
+    now++;
     if (tokens < bucket_size && ++refill_count >= refill_cycles) begin
       tokens++;
       refill_count = 0;
@@ -133,6 +146,8 @@ module cal_timing_unit #(
       throttled_cycles++;
     end
     if (tokens > 0) tokens--;
+    last_frame[cell_index] = frame[cell_index];
+    last_slot[cell_index] = slot[cell_index];
     send(cell_index, frame[cell_index], slot[cell_index], numerology[cell_index]);
     sent[cell_index]++;
     advance(cell_index);
@@ -163,6 +178,11 @@ module cal_timing_unit #(
       tick_cell_now(c);
       used++;
     end
+    if (outcome_hook && slot_cycles > used + 300) begin
+      longint unsigned start = now;
+      request_outcome(slot_cycles - used - 150);
+      used += int'(now - start);
+    end
     while (used < slot_cycles) begin
       @(posedge clk);
       used++;
@@ -181,6 +201,13 @@ module cal_timing_unit #(
     if (shuffle_order) order.shuffle();
     foreach (order[i]) if (!held[order[i]]) tick_cell_now(order[i]);
     wait_quiet();
+    if (outcome_hook) request_outcome(2000);
+  endtask
+
+  task automatic request_outcome(input int unsigned budget);
+    outcome_budget = budget;
+    outcome_requests++;
+    wait (outcome_served == outcome_requests);
   endtask
 
   task automatic wait_quiet();

@@ -6,4 +6,5 @@ dv/cal_apb_manager.sv
 dv/cal_timing_unit.sv
 dv/cal_decode_lanes.sv
 dv/cal_estimator.sv
+dv/cal_coverage.sv
 dv/tb_top.sv

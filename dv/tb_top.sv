@@ -104,6 +104,7 @@ module tb_top;
   // Bus-functional models
 
   int unsigned quiet_cycles;
+  int unsigned planner_quiet;
   logic units_idle;
   int unsigned plan_backlog;
 
@@ -151,7 +152,11 @@ module tb_top;
       .job_tlast (job_tlast),
       .res_tvalid(res_tvalid),
       .res_tready(res_tready),
-      .res_tdata (res_tdata)
+      .res_tdata (res_tdata),
+      .tick_valid(tick_valid),
+      .tick_cell (tick_cell),
+      .tick_frame(tick_frame),
+      .tick_slot (tick_slot)
   );
 
   cal_estimator u_estimator (
@@ -174,6 +179,8 @@ module tb_top;
   bit abort_test;
   bit reset_seen;
   bit trace;
+  longint unsigned trace_from;
+  longint unsigned dump_at;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -264,6 +271,8 @@ module tb_top;
     int unsigned job_slot;
 
     tick_seen = 1'b0;
+    if (trace_from != 0 && cycle == trace_from) trace = 1'b1;
+    if (dump_at != 0 && cycle == dump_at) dump_config();
     if (!reset_seen) begin
       // nothing is defined before the first reset
     end else if (!rst_n) begin
@@ -320,7 +329,7 @@ module tb_top;
         if (trace)
           note($sformatf("apb %s 0x%04h data 0x%08h strb %b%s", pwrite ? "write" : "read", paddr,
                          pwrite ? pwdata : prdata, pstrb, pslverr ? " pslverr" : ""));
-        exp_error = model.apb(pwrite, paddr, pwdata, pstrb, exp_rdata, cmp_mask);
+        exp_error = model.apb(pwrite, paddr, pwdata, pstrb, exp_rdata, cmp_mask, cycle);
         check(pslverr == exp_error, $sformatf("%s 0x%04h: pslverr %0d, expected %0d",
                                               pwrite ? "write" : "read", paddr, pslverr,
                                               exp_error));
@@ -371,6 +380,8 @@ module tb_top;
 
     if (|job_tvalid || ce_tvalid) quiet_cycles = 0;
     else if (quiet_cycles < 32'hFFFF_FFFF) quiet_cycles++;
+    if (tick_valid || unit_clk_en[3:1] != '0) planner_quiet = 0;
+    else if (planner_quiet < 32'hFFFF_FFFF) planner_quiet++;
     units_idle = (unit_clk_en == '0);
     plan_backlog = u_timing.throttle ? model.pending_plans() : 0;
 
@@ -437,6 +448,8 @@ module tb_top;
     cycle = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_one_cell";
     trace = $test$plusargs("TRACE");
+    if ($value$plusargs("TRACE_FROM=%d", trace_from)) trace = 1'b0;
+    void'($value$plusargs("DUMP_AT=%d", dump_at));
     model = new(Cells, Lanes, CrossCarrier, IdsPerLane, JobWidth);
 
     // Mismatches are printed and counted, and the verdict comes once at the end, because one
@@ -447,6 +460,9 @@ module tb_top;
     $display("%s %s: watchdog %0d cycles", BuildName, test_name, watchdog_limit);
 
     test_start_cycle = 0;
+    fork
+      outcome_server();
+    join_none
     reset_dut(4 + $urandom % 8, 1'b1);
     run_test(test_name);
     end_test();
@@ -471,5 +487,7 @@ module tb_top;
   cover property (@(posedge clk) disable iff (!rst_n) tick_valid && !dut_up);
   cover property (@(posedge clk) disable iff (!rst_n) irq);
   cover property (@(posedge clk) disable iff (!rst_n) test_mode && tick_valid);
+
+  cal_coverage #(.Lanes(Lanes)) u_coverage (.*);
 
 endmodule

@@ -2,6 +2,7 @@
 """RTL line and branch coverage and cover points from merged Verilator coverage data."""
 import argparse
 import collections
+import fnmatch
 import os
 import re
 import sys
@@ -11,7 +12,7 @@ CODE_TYPES = ("line", "branch")
 # Verilator files some arms as line points named after the arm, not as branch points: every case
 # item, the first arm of an if/else-if chain and some if/else pairs. Every arm counts as a branch.
 ARM_NAMES = ("if", "else", "elsif", "cond_then", "cond_else", "case")
-COVER_TYPES = ("user", "covergroup")
+PLAN_PREFIX = "cov_"
 
 
 def parse_lines(spec):
@@ -104,6 +105,41 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def read_plan(path):
+    """Expected cover points: label, file, and the build, test and seed meant to hit it."""
+    plan = []
+    with open(path) as listing:
+        for number, row in enumerate(listing, 1):
+            if not row.strip() or row.lstrip().startswith("#"):
+                continue
+            fields = row.split()
+            entry = {"row": number, "problem": ""}
+            if len(fields) != 5:
+                entry.update(label=fields[0], where="", test="",
+                             problem="not of the form label file build test seed")
+            else:
+                entry.update(label=fields[0], where=fields[1], test=" ".join(fields[2:]))
+            plan.append(entry)
+    return plan
+
+
+def plan_points(points):
+    """Labelled cover properties and covergroup bins, keyed by file and name."""
+    found = collections.defaultdict(int)
+    for ident, point in points.items():
+        path, kind, name = ident[0], ident[3], ident[4]
+        if kind == "user" and name.startswith(PLAN_PREFIX):
+            found[(path, name)] += point["count"]
+        elif kind == "covergroup":
+            found[(path, point["name"])] += point["count"]
+    return found
+
+
+def plan_matches(entry, found):
+    return sorted(key for key in found
+                  if key[0] == entry["where"] and fnmatch.fnmatchcase(key[1], entry["label"]))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
@@ -111,6 +147,9 @@ def main():
     parser.add_argument("--runs", required=True)
     parser.add_argument("--builds", required=True)
     parser.add_argument("--report", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--tests", required=True)
+    parser.add_argument("--run-data", required=True)
     args = parser.parse_args()
 
     out = []
@@ -242,14 +281,61 @@ def main():
         if not branches[ident]:
             say("  %s:%d %s" % (ident[0], ident[1], ident[4]))
 
-    # Cover points of the test plan
+    # Cover points of the test plan. Every expected point must be in the data and hit, and every
+    # labelled point or covergroup bin in the data must be expected. Each point is also looked up in
+    # the data of the run named for it, which is only reported.
     say()
-    covers = sorted((ident, point) for ident, point in points.items() if ident[3] in COVER_TYPES)
-    if not covers:
-        say("cover points: none declared")
-    else:
-        say("cover points:")
-    for ident, point in covers:
+    plan = read_plan(args.plan)
+    found = plan_points(points)
+    with open(args.tests) as listing:
+        listed_tests = {" ".join(row.split()[:3]) for row in listing if row.strip()}
+    run_points = {}
+    claimed = set()
+    unhit = []
+    say("cover points of the test plan (hits, then hits in the named run):")
+    for entry in plan:
+        if entry["problem"]:
+            failed += 1
+            say("  FAIL row %d of the plan: %s" % (entry["row"], entry["problem"]))
+            continue
+        if entry["test"] not in listed_tests:
+            failed += 1
+            say("  FAIL %s: test %s is not in the test lists" % (entry["label"], entry["test"]))
+        matches = plan_matches(entry, found)
+        if not matches:
+            failed += 1
+            unhit.append(entry["label"])
+            say("  FAIL missing  %s (%s), not in the coverage data" % (entry["label"], entry["where"]))
+            continue
+        if entry["test"] not in run_points:
+            name = "_".join(entry["test"].split()) + ".dat"
+            path = os.path.join(args.run_data, name)
+            run_points[entry["test"]] = plan_points(read_points(path)) if os.path.isfile(path) \
+                else None
+        own = run_points[entry["test"]]
+        for key in matches:
+            claimed.add(key)
+            own_hits = "no run data" if own is None else str(own.get(key, 0))
+            if found[key] > 0:
+                passed += 1
+                say("  %8d %11s  %s (%s)" % (found[key], own_hits, key[1], key[0]))
+            else:
+                failed += 1
+                unhit.append(key[1])
+                say("  FAIL %3d %11s  %s (%s), meant for %s"
+                    % (0, own_hits, key[1], key[0], entry["test"]))
+    for key in sorted(set(found) - claimed):
+        failed += 1
+        say("  FAIL %s (%s) is in the data but not in the plan" % (key[1], key[0]))
+    if unhit:
+        say("unhit or missing cover points: %s" % " ".join(unhit))
+
+    # Other cover properties, such as the unlabelled port-level ones of the testbench
+    say()
+    others = sorted((ident, point) for ident, point in points.items()
+                    if ident[3] == "user" and not ident[4].startswith(PLAN_PREFIX))
+    say("other cover points:" if others else "other cover points: none")
+    for ident, point in others:
         label = point["name"] or " ".join(filter(None, (ident[4], ident[5])))
         if point["count"] > 0:
             passed += 1

@@ -11,7 +11,7 @@ for tool in verilator verilator_coverage python3 timeout stdbuf xargs; do
   command -v "$tool" >/dev/null 2>&1 || { echo "missing tool: $tool"; echo "0 passed, 1 failed"; exit 1; }
 done
 
-for file in build.mk plusargs.list exclusions.txt report.py; do
+for file in build.mk plusargs.list exclusions.txt cover_points.list report.py; do
   [ -f "$here/$file" ] || { echo "missing file: $here/$file"; echo "0 passed, 1 failed"; exit 1; }
 done
 
@@ -29,6 +29,13 @@ for list in "$top_list" "$unit_list"; do
   fi
 done
 grep -hEv '^\s*(#|$)' "$top_list" "$unit_list" > "$out/tests.list"
+
+# Lines of skip.list (build, test, seed and a reason) are left out of the coverage run
+if [ -f "$here/skip.list" ]; then
+  awk 'NR == FNR { if ($0 !~ /^[[:space:]]*(#|$)/) skip[$1 " " $2 " " $3] = 1; next }
+       !(($1 " " $2 " " $3) in skip)' "$here/skip.list" "$out/tests.list" > "$out/tests.kept"
+  mv "$out/tests.kept" "$out/tests.list"
+fi
 
 # Builds: both tops, and every unit bench that the unit list names
 benches=$(awk '{ print $1 }' "$out/tests.list" | sort -u)
@@ -109,7 +116,8 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat
 echo "merge done after $(( $(date +%s) - start )) s"
 
 python3 "$here/report.py" --data "$out/merged.dat" --exclusions "$here/exclusions.txt" \
-  --runs "$out/runs.txt" --builds "$out/builds.txt" --report "$out/report.txt"
+  --runs "$out/runs.txt" --builds "$out/builds.txt" --report "$out/report.txt" \
+  --plan "$here/cover_points.list" --tests "$out/tests.list" --run-data "$out/data"
 status=$?
 if [ "$status" -gt 1 ]; then
   echo "coverage report did not complete"

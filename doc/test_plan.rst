@@ -1,0 +1,186 @@
+Test plan
+=========
+
+The block is verified at two levels. The unit benches of the hash engine and of the budget engine
+with its tracker run from ``dv/unit_tests.list``. The top-level testbench runs both builds from
+``dv/tests.list``, and the reference model checks every job, CE request, counter and interrupt of
+every test against the interface specification. A test passes only when the model finds no
+mismatch and no RTL assertion fails.
+
+Passing tests show that what the tests did was right. The cover points below show that the tests
+did what the plan needs: the corner cases of the requirements, the states that the design review
+asked for, and the port traffic around them. ``make coverage`` counts them together with line and
+branch coverage.
+
+Cover points
+------------
+
+A cover point in the RTL is an SVA cover property whose label starts with ``cov_``. It is placed
+in the assertion block (the ``ifndef SYNTHESIS`` section) at the end of the module that owns the
+state, so synthesis never sees it. Port-level points are covergroups in ``dv/cal_coverage.sv``,
+which ``tb_top`` instantiates. The test meant to reach each point is named in
+``dv/coverage/cover_points.list``, and the tables below follow that list.
+
+.. list-table:: Corner cases of the requirements
+   :header-rows: 1
+   :widths: 28 12 40 20
+
+   * - Point
+     - Unit
+     - Reached when
+     - Test
+   * - ``cov_wrapped_level``
+     - Hash
+     - a level has more candidates than CCE positions in its CORESET, so the candidates wrap
+     - ``one_cell_directed``
+   * - ``cov_identical_sets``
+     - Tracker
+     - a candidate of a second set matches one already counted, with no new variant and no new CCE
+     - ``one_cell_directed``
+   * - ``cov_commit_during_planning``
+     - Calendar
+     - a commit becomes pending while a plan is in flight
+     - ``commit_during_planning``
+   * - ``cov_switch_and_fallback``
+     - Feedback
+     - a group switch and a fallback fall due at the same tick of a cell
+     - ``feedback_rules``
+   * - ``cov_y_long_jump``
+     - Hash
+     - a Y request jumps across a frame or over more than half a frame of slots
+     - ``drx_gap``
+   * - ``cov_long_gap_tick``
+     - Calendar
+     - a cell plans after at least 64 of its ticks without a plan, as after a DRX gap
+     - ``drx_gap``
+
+.. list-table:: States from the design review
+   :header-rows: 1
+   :widths: 28 12 40 20
+
+   * - Point
+     - Unit
+     - Reached when
+     - Test
+   * - ``cov_exact_limit``
+     - Tracker
+     - a user-specific set ends exactly on the candidate or CCE limit and is kept
+     - ``limits_exact`` (budget bench)
+   * - ``cov_squash_behind_overflow``
+     - Tracker
+     - a set part that entered the pipeline speculatively is squashed behind an overflowing one
+     - ``random`` (budget bench)
+   * - ``cov_rollback_replay``
+     - Budget
+     - an undo of a rolled-back set is handed to the tracker
+     - ``late_rollback`` (budget bench)
+   * - ``cov_common_overflow``
+     - Budget
+     - a common set overflows the limits
+     - ``common_overflow`` (budget bench)
+   * - ``cov_pending_full``
+     - Budget
+     - the pending list is within the tracker's margin of full
+     - ``pending_full`` (budget bench)
+   * - ``cov_context_wait``
+     - Budget
+     - planning is idle and all four plan contexts are still held by the emitter
+     - ``eight_cells``
+   * - ``cov_carrier_wait_rollback``
+     - Budget
+     - a carrier boundary waits for the replay of a rollback
+     - ``carrier_rollback`` (budget bench)
+   * - ``cov_scheduled_drop_own_kept``
+     - Budget
+     - a scheduled carrier loses a set while the scheduling cell keeps all of its own
+     - ``sched_shared_rollback``
+   * - ``cov_lane_out_of_ids``
+     - Emitter
+     - a job waits for a lane that has room but no free id
+     - ``id_exhaustion``
+   * - ``cov_stale_result``
+     - Feedback
+     - a result of another epoch is discarded
+     - ``bad_results``
+   * - ``cov_bad_result``
+     - Feedback
+     - a result names an id that is not outstanding
+     - ``bad_results``
+   * - ``cov_skip_replaced``
+     - Feedback
+     - a skip falls due while an earlier skip is still running
+     - ``feedback_rules``
+   * - ``cov_job_backpressure``
+     - Emitter
+     - a job lane holds ``tvalid`` without ``tready`` while a plan is open
+     - ``active_mid_plan``
+   * - ``cov_ce_backpressure``
+     - Emitter
+     - the CE stream holds ``tvalid`` without ``tready`` while a plan is open
+     - ``active_mid_plan``
+   * - ``cov_tick_queue_full``
+     - Calendar
+     - a tick is checked while the tick queue holds 16 ticks
+     - ``eight_cells``
+   * - ``cov_swap_refused``
+     - Store
+     - a commit is refused at the swap by a rule that spans cells
+     - ``commit_refusals``
+   * - ``cov_level_empty``
+     - Hash
+     - a level has no CCE position at all in its CORESET
+     - ``one_cell_directed``
+   * - ``cov_late_after_wrap``
+     - Feedback
+     - a plan completes on time although the stamp wrapped between its tick and its completion
+     - ``id_exhaustion``
+
+.. list-table:: Port-level covergroups
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Covergroup
+     - Bins, each of which must be hit
+     - Test
+   * - ``cg_ticks``
+     - tick numerology 0, 1, 2, 3 and out of range (4 to 7)
+     - ``random_slots``
+   * - ``cg_results``
+     - ``found`` crossed with the indication (none, switch to group 0 or 1, skip with duration
+       index 0, 1 or 2)
+     - ``feedback_rules``
+   * - ``cg_ce_beats``
+     - beats of one to four requests, and the empty end beat
+     - ``eight_cells``
+   * - ``cg_job_stalls``
+     - a job held back on each lane of the build
+     - ``active_mid_plan``
+   * - ``cg_apb``
+     - reads and writes, each completed and refused with ``pslverr``
+     - ``feedback_rules``
+
+Counting them
+-------------
+
+``make coverage`` builds both tops and the unit benches under Verilator with line and user
+coverage, runs every test of the two lists (the long tests shortened as
+``dv/coverage/plusargs.list`` gives) and merges the data of the passing runs. The report
+(``report.txt`` in the coverage folder) lists every point with its hits over all runs and its
+hits in the run that the list names, for example::
+
+        52          26  cov_tick_queue_full (rtl/calendar/cal_calendar.sv)
+
+The run fails when a listed point has no hit, when it is missing from the data (the label was
+renamed or removed), when a labelled point or covergroup bin is in the data but not in the list, or
+when the test named for a point is not in a test list. Hits in the named run are only reported,
+because another test may reach the point first. A point that no test reaches gets a directed
+test, never an exclusion.
+
+Verilator 5.052 reports a labelled cover property once per label and source line, summed over
+every instance of the module and every iteration of a generate loop (the instance path carries a
+``*``). A point that must be reached on each lane therefore needs its own label on its own line,
+or a covergroup bin per lane such as ``cg_job_stalls``. A covergroup bin is reported as
+``group.coverpoint.bin``, and a cross bin as ``group.cross.binA_x_binB``. A covergroup that has
+been built but never sampled is written with arbitrary counts, so ``cal_coverage`` builds each
+group at its first sample. A group that no run samples is then missing from the data and fails the
+check.

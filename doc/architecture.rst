@@ -57,14 +57,17 @@ A slot, step by step
 4. The calendar takes a free plan tag (four plan contexts), sends one Y request for each CORESET used
    by a user-specific set of the plan, and then the plan request. Every Y request of a plan completes
    its handshake before the plan request is presented.
-5. The budget engine orders the sets, reads the rows it needs, assigns occasion and variant ids,
-   fills the plan context and sends one descriptor per (set, occasion, carrier) to the hash engine.
-6. The hash engine streams candidates, one per cycle, followed by one set-end marker per set.
-7. The tracker checks each candidate against the plan's bitmaps and node table, keeps the running
-   totals, squashes after an overflow, writes new entries into the pending list and reports each
-   set end.
-8. The budget engine decides each set at its set end. It admits, or rolls back by replay and drops
-   the rest. When the last set is decided it writes a plan-end entry and releases the plan.
+5. The budget engine orders the set parts carrier by carrier, reads the rows it needs, assigns
+   occasion and variant ids, fills the plan context and sends one descriptor per (part, first
+   symbol) to the hash engine. Before the first part of each carrier it loads that carrier's limits
+   into the tracker.
+6. The hash engine streams candidates, one per cycle, followed by one set-end marker per part.
+7. The tracker checks each candidate against the plan's bitmaps and node table and against the
+   carrier's own copy of them, keeps the carrier's running totals, squashes after an overflow,
+   writes entries for what is new to the plan into the pending list and reports each set end.
+8. The budget engine decides each part at its set end. It admits, or rolls back by replay and drops
+   the rest of the carrier. When a carrier is decided it sends that carrier's plan summary, and
+   after the last carrier it writes a plan-end entry and releases the plan.
 9. The emitter turns admitted entries into CE beats and jobs, and frees the plan context after the
    plan-end entry. The feedback unit counts and handles results.
 
@@ -89,7 +92,8 @@ Configuration store
   ``RowReadLatency`` (2) cycles after its handshake, and clients always take the response. Priority
   on the RAM: calendar, budget, then the store's own work (clear, validation, copy, APB).
 * ``cell_cfg``, ``set_sum``, ``cell_active``, ``commit_pending``, ``epoch`` and ``deadline`` are
-  flops. ``cell_cfg`` and ``set_sum`` change only at a swap.
+  flops. ``cell_cfg`` and ``set_sum`` change only at a swap. ``pending_cfg`` shows the shadow's
+  settings to the feedback unit, which reads them only while a commit is pending.
 * Swap: ``swap_req`` names a cell with a pending commit. The store runs the cross-cell checks, flips
   the bank and loads the active settings and summaries, or refuses. It answers with one
   ``swap_rsp_valid`` pulse, then copies the new active bank into the shadow in the background.
@@ -100,9 +104,15 @@ Calendar
 
 * Always clocked. Owns the tick queue, the 16-bit free-running stamp ``now``, the 24 Y valid flags
   (one per cell and CORESET), the four plan tags and the occasion resolution.
-* ``event_out.tick`` pulses one cycle after a tick is accepted, with its cell and queue index.
+* The tick port and the cell settings that the checks read are registered in the port cycle, and
+  the checks run on those flops in the next cycle. ``event_out.tick`` pulses in that cycle for an
+  accepted tick, with its cell and queue index, so it still reaches the feedback unit one cycle
+  after the port cycle.
   ``event_out.tick_error`` pulses for a dropped tick and ``event_out.plan`` when a plan request
-  completes its handshake. ``feedback_wake_pending`` is high while any of these is about to be sent.
+  completes its handshake. ``event_out.tick_commit`` marks an accepted tick that carries a commit.
+  ``event_out.decided`` pulses a cycle after the evaluator leaves a tick, with ``decided_plan`` set
+  when the tick went to the issue stage as a plan. ``feedback_wake_pending`` is high while any of
+  these is about to be sent.
 * A tag is in use from its plan request until ``ctx_free_valid`` from the emitter. Tags are handed
   out in order 0, 1, 2, 3, 0, and plans are released in the same order.
 * ``y_req.restart`` is set when the cell and CORESET's valid flag is clear. The flag is set by the
@@ -115,54 +125,248 @@ Hash engine
   slot. A request in the same frame with a later slot jumps by exponent (slot − stored slot). A
   restart, a new frame or an earlier slot restarts from the C-RNTI with exponent slot + 1.
   Square-and-multiply over at most 11 modular multiplies, each an interleaved shift-and-add with one
-  compare-subtract a cycle. The result is written to ``Y[tag][coreset]``. A request clears that entry's
-  valid flag at its handshake.
-* Candidate pipeline: a descriptor of a user-specific set waits until ``Y[tag][coreset]`` is valid.
-  One candidate per cycle. Every reduction is a chain of compare-subtract stages with one stage per
-  pipeline register, every adder takes its operands from flops and every select comes from a flop.
+  compare-subtract a cycle. The leading-one position and the zero flag of the exponent are
+  registered a cycle before the first multiply. The result is written to ``Y[tag][coreset]``. A
+  request clears that entry's valid flag at its handshake.
+* Set-up: descriptors queue two deep. The head moves into a capture register once it is common or
+  its ``Y[tag][coreset]`` is valid, and the five level lanes check its shape and operands in the
+  next cycle. When the stream takes the previous set-up result, the captured descriptor is
+  launched, and the lanes start one cycle later. Each lane works out (Y + n_CI) mod K, floor(K/Mmax)
+  and K mod Mmax, with K = floor(N/L), on two restoring dividers that take two dividend bits a
+  cycle. A divider step subtracts D, 2D and 3D side by side from the same registered trial value,
+  and the digit it picks is registered and applied at the next step. A lane skips a division whose
+  operands match that divider's last run, which covers the other first symbols of a set.
+* Stream: one item a cycle, a candidate or a set-end marker, in level and m order. Every reduction
+  is a chain of compare-subtract stages with one stage per pipeline register, every adder takes its
+  operands from flops and every select comes from a flop. The stream takes the next set-up result
+  in the cycle of its current descriptor's last item.
 * After the last candidate of a descriptor with ``set_last``, one ``cand_t`` with ``set_end`` = 1 is
   sent. ``level_empty_valid`` pulses for a level with floor(N/L) = 0 and M > 0.
+
+The set-up time S of a descriptor is the number of cycles from the stream's take of the previous
+descriptor to the descriptor's own set-up result, when the descriptor already waits in the capture
+register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor
+     - S (cycles)
+   * - User-specific, (Y + n_CI) mod K computed
+     - 11
+   * - Common, or user-specific with (Y + n_CI) mod K reused, floor(K/Mmax) computed
+     - 7
+   * - Every division reused
+     - 2 plus one per empty level
+
+The stream runs on without a gap when the current descriptor has at least as many items (its
+candidates plus its set-end marker) as the next descriptor's S, and otherwise idles for the
+difference. A descriptor without items still takes its own set-up time. For example, a
+user-specific part with two candidates at each of two levels and a set-end marker gives five items,
+so the stream idles for six cycles before a following user-specific descriptor with new operands.
+The target 1 mix has 40 candidates per descriptor and never stalls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream, ``cand_ready`` held high
+     - Measured
+     - Set-up bound
+     - Measured by
+   * - Small descriptors, each with a new N and Mmax, 1 to 15 candidates
+     - 0.454 candidates a cycle (4,087 candidates of 847 descriptors in 9,011 cycles)
+     - 0.454 candidates a cycle
+     - ``make test`` (hash unit bench, ``throughput_small``, seed 1)
+   * - Target 1 mix: eight cells, ten sets on three CORESETs, five levels of eight candidates
+     - 0.976 candidates a cycle (3,200 candidates and 80 set-end markers in 3,280 cycles), no stall
+     - 0.976 candidates a cycle
+     - ``make test`` (hash unit bench, ``throughput_target1``, seed 1)
+
+The bench takes the bound from the table of set-up times with every division computed, so a run
+with reused operands can come out faster than the bound. It fails a run in which any gap between
+two descriptors is longer than the bound allows. Y values are ready before the descriptors arrive,
+because the bound is about set-up alone.
 
 Tracker
 ~~~~~~~
 
-* Eight 256-bit CCE bitmaps in flops (``Cfg.CcesPerOccasion`` wide) and a node table of 8 × 496
-  nodes × 16 variant bits, as 992 words of four nodes in ``cal_ram_1r1w``, with one valid flop per
-  word. ``plan_start`` clears the bitmaps, the valid flops, the totals and the squash flag, and loads
-  ``limits``. The budget pulses it only when the tracker is idle.
-* For each candidate: new variants = vids not yet set in its node, new CCEs = bits of its CCE range
-  not yet set in its occasion's bitmap. Bit *i* of an entry's ``cce_delta`` stands for CCE
-  start + *i*. For a user-specific candidate, if the totals after it would
-  exceed a limit, or the plan is already squashed, it writes nothing and sets the squash flag.
-  Otherwise it updates the node and bitmap, adds popcount(new vids) and popcount(new CCEs) to the
-  totals and, if any variant is new, outputs an entry (``entry_valid``). Common candidates are never
-  squashed.
-* A ``set_end`` marker outputs ``set_end`` with the totals and ``overflow`` = squash flag (for a
-  user-specific set also set when the totals already exceed a limit). Entries and set ends leave in
-  candidate order, at most one per cycle.
-* ``room`` from the budget says the pending list can take every entry that the tracker could still
-  produce from candidates in flight. ``cand_ready`` is low without it.
-* ``undo``: clears the entry's new variants from its node and its CCE delta from the bitmap and
-  subtracts both from the totals. Undo operations and candidates never mix, because the budget
-  sends undos only once the plan's candidates have all drained.
+The tracker keeps two views of the running plan. The global view (eight CCE bitmaps of
+``Cfg.CcesPerOccasion`` bits in flops, and a node table of 8 × 496 nodes × 16 variant bits stored
+as 992 words of four nodes in ``cal_ram_1r1w``, with one valid flop per word) says what the plan
+has already written to the pending list. The carrier-local view has the same layout and says what the
+current carrier monitors. Each view answers for every candidate which variants and which CCEs are
+new to it. The local answer is counted against the carrier's limits, and the global answer goes
+into the entry. Because every bit set in the local view is also set in the global view, a candidate
+that is new for the plan is always new for the carrier, and a candidate that another carrier
+already brought counts for this carrier but writes no entry.
+
+In the reduced build (``Cfg.CrossCarrier`` = 0) every plan has one carrier, so every carrier start
+follows a ``plan_start`` and the local view always equals the global view. The second bitmap set,
+node table and valid flops are then left out, and the counts are taken from the global view.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 22 50
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``cand_valid``, ``cand_ready``, ``cand``
+     - in, out, in
+     - ``cand_t``
+     - Candidates and set-end markers from the hash engine. ``cand_ready`` is low while ``room`` is
+       low or an undo is offered.
+   * - ``plan_start``
+     - in
+     - 1
+     - Clears the global view (bitmaps and node valid flops). Pulsed only while the tracker is
+       idle.
+   * - ``carrier_start``, ``carrier_info``
+     - in
+     - 1, ``carrier_start_t``
+     - Clears the local view and the squash flag, sets both totals to zero and loads the limits and
+       rooms from ``cell_cfg[carrier_info.carrier]``. Pulsed only while the tracker is idle, once
+       for every carrier of a plan, the first one included. ``carrier_info.cell_index`` is the
+       scheduling cell.
+   * - ``cell_cfg``
+     - in
+     - ``cell_cfg_t`` × 8
+     - Active settings of every cell. Only ``cand_limit`` and ``cce_limit`` are read.
+   * - ``undo_valid``, ``undo_ready``, ``undo``
+     - in, out, in
+     - ``undo_t``
+     - Rollback replay. ``undo_ready`` is always high.
+   * - ``room``
+     - in
+     - 1
+     - The pending list can take every entry that candidates in flight could still produce.
+   * - ``entry_valid``, ``entry``
+     - out
+     - ``entry_t``
+     - One pulse per candidate with a variant that is new for the plan.
+   * - ``set_end_valid``, ``set_end``
+     - out
+     - ``set_end_t``
+     - One pulse per set-end marker, with the carrier's totals after the part.
+   * - ``idle``
+     - out
+     - 1
+     - Stages A to D are empty and no entry or set end is being output.
+
+* For each candidate, new variants are the vids not yet set in its node and new CCEs are the bits
+  of its CCE range not yet set in its occasion's bitmap, once for each view. Bit *i* of an entry's
+  ``cce_delta`` stands for CCE start + *i*.
+* A user-specific candidate whose locally new counts would take either total past its limit, or
+  that arrives after the squash flag is set, writes nothing and sets the squash flag. Otherwise the
+  candidate sets its bits in both views, adds its locally new counts to the totals and, if a variant
+  is new for the plan, outputs an entry with the globally new variants and CCEs. Common candidates
+  are never squashed.
+* A set-end marker outputs ``set_end`` with the carrier's totals and ``overflow``, which is the
+  squash flag or either total above its limit. For a common part, ``overflow`` is the common
+  overflow. Entries and set ends leave in candidate order, at most one per cycle.
+* ``undo`` clears the entry's variants from its node and its CCE delta from the bitmap in the global
+  view only. The totals and the local view stay as they are, because a rollback always ends its
+  carrier. Undo operations and candidates never mix in the pipeline.
+* The decision is pipelined so that its selects come from flops. Stage C compares the counts of its
+  candidate against the rooms as they are and as they will be if the candidate in stage D is
+  accepted, and registers both answers. Stage D picks one with the registered accept of the
+  candidate ahead of it.
 
 Budget engine
 ~~~~~~~~~~~~~
 
-* Runs one plan at a time from its plan request to its plan-end entry. ``planning_idle`` is high when
-  it holds no plan.
-* Order: common sets by index, then user-specific sets by ``prio``, from ``set_sum`` of the plan cell.
-  For each set it reads the scheduling cell's set row, the carriers' set rows and the CORESET row,
-  maps (CORESET, first symbol) to an occasion id and (class, DCI size) to a variant id, and fills the
-  context for the emitter. Descriptors of later sets go out while earlier sets wait for their
-  decision.
+The budget engine runs one plan at a time and, inside it, one carrier at a time. A set part is one
+set of the plan for one carrier, and it reaches the hash engine as one descriptor per first symbol
+with ``set_last`` on the last one. Parts go out carrier-major: the scheduling cell's own carrier
+first (common sets by index, then user-specific sets by ``prio``), then each scheduled carrier by
+ascending cell index. Within a carrier the parts run speculatively behind each other, and the
+engine decides each part at its set end. A carrier boundary waits until every started part of the
+carrier has its set end and the carrier's rollback, if any, has finished.
+
+For example, cell 0 schedules cell 1 and both have sets 2 and 5 in the plan. The parts go out as
+(set 2, cell 0), (set 5, cell 0), then carrier start for cell 1, then (set 2, cell 1) and (set 5,
+cell 1). If (set 2, cell 0) overflows, (set 5, cell 0) is dropped with it and cell 1 is judged on
+its own limits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``plan_valid``, ``plan_ready``, ``plan``
+     - in, out, in
+     - ``plan_req_t``
+     - Plan request from the calendar.
+   * - ``cell_cfg``, ``set_sum``
+     - in
+     - ``cell_cfg_t`` × 8, ``set_sum_t`` × 8 × 10
+     - Active settings and set summaries of every cell.
+   * - ``row_req_*``, ``row_rsp_*``
+     - out, in
+     - ``row_req_t``, ``row_rsp_t``
+     - Table row reads, answered ``RowReadLatency`` cycles after the handshake.
+   * - ``desc_valid``, ``desc_ready``, ``desc``
+     - out, in, out
+     - ``desc_t``
+     - Descriptors to the hash engine.
+   * - ``plan_start``
+     - out
+     - 1
+     - Pulses the cycle after a plan request is accepted.
+   * - ``carrier_start``, ``carrier_info``
+     - out
+     - 1, ``carrier_start_t``
+     - Pulses once before the first descriptor of each carrier, two cycles after ``plan_start`` for
+       the first carrier, while the tracker is idle.
+   * - ``undo_valid``, ``undo_ready``, ``undo``
+     - out, in, out
+     - ``undo_t``
+     - Rollback replay to the tracker.
+   * - ``room``
+     - out
+     - 1
+     - Space in the pending list for everything the tracker holds.
+   * - ``entry_valid``, ``entry``, ``set_end_valid``, ``set_end``
+     - in
+     - ``entry_t``, ``set_end_t``
+     - Tracker outputs.
+   * - ``pend_valid``, ``pend_ready``, ``pend``
+     - out, in, out
+     - ``entry_t``
+     - Admitted entries to the emitter.
+   * - ``ctx``, ``ctx_free_valid``, ``ctx_free_tag``
+     - out, in, in
+     - ``ctx_t`` × 4, 1, 2
+     - Plan contexts, freed by the emitter.
+   * - ``plan_sum_valid``, ``plan_sum``
+     - out
+     - 1, ``plan_sum_t``
+     - Outcome of one carrier of a plan.
+   * - ``planning_idle``, ``idle``
+     - out
+     - 1, 1
+     - No plan running, and no work at all.
+
+* For each part it reads the scheduling cell's set row, the CORESET row and the set rows of every
+  cell that the scheduling cell schedules with the set enabled (for Mmax), again for every carrier.
+  It maps (CORESET, first symbol) to an occasion id and (class, DCI size) of the part's carrier to
+  a variant id, and fills the context for the emitter. The rows of the next part are read while
+  the current part is sent.
 * Pending list: ``cal_ram_1r1w`` of ``Cfg.PendingDepth`` entries with a write, an admitted and a read
-  pointer. Entries of common sets are admitted as written. At a set end a fitting set is admitted up
-  to the write pointer. An overflowing set stops all further descriptors of the plan, waits for the
-  set ends of sets already sent, replays its entries from the admitted pointer as ``undo``
-  operations, and moves the write pointer back.
-* ``pend`` presents admitted entries in order. After the last decision the plan-end entry
-  (``plan_end`` = 1) is written and admitted, and ``plan_sum`` pulses.
+  pointer. Entries of common parts are admitted as written. At a set end a fitting part is admitted
+  up to the write pointer. An overflowing part stops the further parts of its carrier, waits for the
+  set ends of the parts already sent, replays the entries from the admitted pointer as ``undo``
+  operations and moves the write pointer back. Parts of the carrier that were fetched but not sent
+  are discarded.
+* ``plan_sum`` pulses once for every carrier with at least one part, two cycles after the carrier's
+  last set end and before its rollback. It carries the scheduling cell, the carrier, the frame and
+  slot, the carrier's kept totals, its dropped parts and, on the own carrier only, the common
+  overflow. Two pulses are always at least four cycles apart.
+* After the last carrier the plan-end entry (``plan_end`` = 1) is written and admitted.
 * The context of a tag stays valid from the plan request until ``ctx_free_valid`` for that tag.
 
 Emitter
@@ -170,15 +374,23 @@ Emitter
 
 * Takes one entry at a time. It first queues the entry's CE beats (up to four CCEs each) and then its
   jobs, one per new variant. A job goes to the lane with fewer outstanding jobs among the lanes that
-  can take it, ties to the lane not used last. Each lane holds back one job until it knows whether it
-  is the plan's last on that lane.
+  can take it, ties to the lane not used last. The outstanding counts are updated a cycle after the
+  pushes and frees. Each lane holds back one job until it knows whether it is the plan's last on
+  that lane. The two lowest variants of the issue-stage entry are picked into flops whenever its
+  variant mask is written.
 * Ids: per lane ``Cfg.IdsPerLane`` ids tracked by an outstanding bitmap in ``cal_ram_1r1w``. A job
   never takes an outstanding id. The feedback unit checks a result's id with ``ret_valid``. The answer
   ``ret_rsp_valid`` with ``ret_rsp_outstanding`` comes exactly ``IdCheckLatency`` (2) cycles later,
   and an outstanding id is freed by the same check.
-* At a plan-end entry it releases the held jobs with ``tlast``, sends the empty CE end beat if the
-  plan sent any CE request, waits until both have been accepted, and pulses ``ctx_free_valid`` and
-  ``emit_event.plan_done``.
+* At a plan-end entry it releases the held jobs with ``tlast`` and sends the empty CE end beat if
+  the plan sent any CE request. The plan then waits among at most four closed plans. Streams keep
+  plan order, so the n-th unmatched last beat of a stream belongs to the n-th closed plan that uses
+  it, and each plan completes on its own last beats even ahead of an older plan. A completion is
+  stamped with ``now`` a cycle after the handshake and reported once in ``emit_event`` (plan
+  sequence number modulo 8, cell, arrival and finish stamps). The oldest plan leaves, and pulses
+  ``ctx_free_valid``, once it has reported, so contexts are still freed in order.
+* The prefetch of the next free id word picks, in a first stage, the lowest free word of each group
+  of 16 words, and in a second the lowest group.
 
 Feedback unit
 ~~~~~~~~~~~~~
@@ -188,8 +400,19 @@ Feedback unit
 * Per cell: group, skip count, fallback timer, and delay lines of 16 positions for switches, skips
   and fallbacks. At each tick event it steps the cell as the interface specification says and sends
   ``snap_state`` with the tick's queue index.
+* The settings of a tick are taken at its event and travel with it down the pipeline. A tick that
+  carries a commit (``cal_event.tick_commit``) leaves a copy of the store's ``pending_cfg`` for its
+  cell, and the next tick of the cell takes that copy while a commit is still pending, so a new bank
+  reaches the feedback rules at the first tick after the carrying one however long the queue holds
+  it. A refusal at the swap drops the copy.
+* Age watch: the unit follows every accepted tick until the calendar's decision event
+  (``cal_event.decided``, with ``decided_plan`` when it became a plan) and every plan until the
+  emitter reports its completion. Two watchers mark entries once they are 2^15 and 2^16 cycles old,
+  and the deadline check combines these marks with the 16-bit wait, so lateness is exact for any
+  wait. The watchers wake the unit every 2,048 cycles of ``now`` while anything is in flight.
 * Owns ``IRQ_STATUS``, ``IRQ_ENABLE``, the global error counters, the per-cell counters,
-  ``CELL_STATE``, ``CELL_EVENTS`` and ``LAST_PLAN``, served on the register bus.
+  ``CELL_STATE``, ``CELL_EVENTS``, ``LAST_PLAN`` and ``LAST_PLAN_SLOT``, served on the register bus.
+  A plan summary goes to the carrier's cell, and its common overflow to the scheduling cell.
 
 Power controller
 ~~~~~~~~~~~~~~~~
@@ -212,8 +435,11 @@ Storage
    * - Table RAM
      - 256 × 128 bits
      - one-port RAM
-   * - Node table
-     - 992 × 64 bits
+   * - Node table, global view
+     - 992 × 64 bits, plus 992 valid flops
+     - 1R1W RAM
+   * - Node table, carrier-local view (flagship only)
+     - 992 × 64 bits, plus 992 valid flops
      - 1R1W RAM
    * - Pending list
      - 1,024 × 57 bits
@@ -221,7 +447,10 @@ Storage
    * - Outstanding ids
      - 8,192 bits per lane
      - 1R1W RAM
-   * - CCE bitmaps
+   * - CCE bitmaps, global view
+     - 8 × 256 bits
+     - flops
+   * - CCE bitmaps, carrier-local view (flagship only)
      - 8 × 256 bits
      - flops
    * - Y store

@@ -78,7 +78,7 @@ First review
      - Rollback replay costs up to about 1,000 cycles.
      - medium
      - Kept and bounded. The squash limits a trial to the candidate limit and rollback happens at
-       most once per plan.
+       most once per carrier of a plan.
      - ``random_slots`` (late overflows), budget unit test
    * - R11
      - The feedback unit was clocked only for timers in idle slots, so results stall and ids are
@@ -153,5 +153,43 @@ Second review
    * - S6
      - Scheduled cells are held to the scheduling cell's limits instead of their own.
      - medium
-     - Not fixed. The limits belong to the scheduling cell. Listed in the known issues.
-     - none
+     - Fixed. Every carrier of a plan has its own totals, held to its own cell's limits, with drops
+       as a suffix per carrier.
+     - ``sched_limits_example``, ``sched_identical_carriers``, ``sched_shared_rollback``,
+       ``sched_zero_limits``
+
+Review of the limits per scheduled cell
+---------------------------------------
+
+The change that holds each scheduled cell to its own limits was reviewed on its own. The reviewer
+found the counting exact and the cycle budget held (about 350 cycles of carrier-boundary bubbles in
+target 1), and reported two faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Cell 0 schedules cell 1, both limited to 44 candidates. Cell 0's common sets give 50, and the
+       old rule dropped every user-specific set, cell 1's 40 included. In the reduced build a local
+       view cleared only when the carrier changes keeps slot n's marks, so slot n+1 with 50
+       candidates counts 10 and keeps all 50 against 44.
+     - high
+     - A common overflow drops only the own carrier's user-specific parts. The carrier-local view is
+       cleared and the totals loaded at every carrier start, the first carrier of every plan
+       included. A rollback restores only the global view.
+     - ``sched_common_overflow``, ``p1_consecutive`` (reduced)
+   * - P2
+     - N = 16, L = 8, M = 2 for carriers 0 and 1 with n_CI 0 and 1 give the same starts. Cell 1's
+       candidate limit is 3, so its part must drop, yet a design that judges cell 1 on cell 0's
+       limit emits the same jobs and CE requests.
+     - high
+     - Every plan writes each carrier's outcome to ``LAST_PLAN`` and ``LAST_PLAN_SLOT`` of its cell,
+       and the testbench compares them with the model after every plan.
+     - ``sched_p2`` and the mutant that loads the scheduling cell's limits for a scheduled
+       carrier

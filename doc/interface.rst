@@ -174,8 +174,8 @@ of the set's CORESET *p*, where:
   cell, with *Y*\ :sub:`p`\ (−1) = C-RNTI and *Y*\ :sub:`p`\ (*n*) = (*A*\ :sub:`p` · *Y*\ :sub:`p`\
   (*n* − 1)) mod *D*. It restarts in every frame.
 
-A level with floor(*N*/*L*) = 0 and M\ :sub:`L` > 0 generates nothing and sets the cell's
-``level_empty`` event bit. The candidate occupies CCEs start to start + *L* − 1 of occasion (*p*,
+A level with floor(*N*/*L*) = 0 and M\ :sub:`L` > 0 generates nothing and sets the
+``level_empty`` event bit of the scheduling cell, also for a part of a scheduled carrier. The candidate occupies CCEs start to start + *L* − 1 of occasion (*p*,
 *s*). Its variants are the carrier's DCI sizes for the set (``dci_size0`` and, when not zero,
 ``dci_size1``), each paired with the scrambling class of the scheduling cell's set *k*.
 
@@ -327,12 +327,34 @@ in the same cycle as the handshake does not count for that job. Which free id a 
 not specified. A lane that has no free id waits.
 
 Each job goes to the lane with fewer outstanding jobs among the lanes that can take it now, and a
-tie goes to the lane not used last. A lane that is not ready never blocks the other. The testbench
-checks only that every job is on some lane and carries that lane's bit in its id.
+tie goes to the lane not used last. The counts behind this choice trail the lanes by one cycle. A
+lane that is not ready never blocks the other. The testbench checks only that every job is on some
+lane and carries that lane's bit in its id.
 
 Plans never interleave on a lane. ``job_tlast`` is set on the last job of each plan on each lane. A
 plan that sends no job on a lane sends no ``tlast`` there. The order of jobs within a plan on a lane
 is not specified.
+
+Decode lane contract
+~~~~~~~~~~~~~~~~~~~~
+
+The block relies on the decode lanes for the three rules below. No lane that keeps to them can stop
+a plan for good.
+
+* A lane accepts every job presented to it after a finite wait. It may hold ``job_tready`` low for
+  any number of cycles, but a plan completes only once its jobs have been accepted.
+* A lane decodes and returns one result for every job it has accepted, without waiting for
+  ``job_tlast``, for later jobs or for jobs on the other lane. It may hold a result until the slot
+  that the job plans is on air, and it may return results in any order.
+* A lane returns a result only for a job it has accepted, and only after the handshake.
+
+A plan can need more jobs than a lane has ids, for example a common overflow of more than 2,048 jobs
+in the reduced build or of eight cells at once in the flagship. Its later jobs then wait for the
+results of its earlier ones, so the plan completes only after those results have returned. With a
+lane that holds its results until the slot is on air this is long after ``DEADLINE``, and the plan is
+counted late like any other (see `Plan completion and deadline`_). At most three ids of a lane belong
+to jobs that the lane has not accepted yet, one held back for ``job_tlast`` and two queued, so a lane
+that is out of ids always has accepted jobs whose results free them.
 
 CE requests
 -----------
@@ -363,11 +385,17 @@ than its jobs, and none is held back to wait for a later candidate.
 Plan completion and deadline
 ----------------------------
 
-A plan is complete when every job and CE beat of it, the empty end beat included, has been accepted.
-It is late when more than ``DEADLINE`` cycles pass from the cycle its tick was accepted to the cycle
-it completes (modulo 2\ :sup:`16`). A late plan still completes, and is counted in ``LATE_PLANS``,
-flagged in ``IRQ_STATUS.late_plan`` and in the cell's ``late_plan`` event. A plan that sends nothing
-is complete once the block has decided it.
+A plan is complete in the cycle in which the last of its beats is accepted: its last job on each lane
+it uses and the empty end beat of its CE requests. Each plan is measured on its own beats, so a plan
+can complete before an older plan whose last beat still waits on another stream. A plan that sends
+nothing is complete once the block has decided it.
+
+A plan is late when more than ``DEADLINE`` cycles pass from the cycle its tick was accepted to the
+cycle it completes, judged against the ``DEADLINE`` value at completion. The wait is measured exactly
+however long it is. A plan that completes 2\ :sup:`16` cycles or more after its tick is always late,
+for example one that waits for results through a whole slot at numerology 0 (425,000 cycles). A late
+plan still completes, and is counted in ``LATE_PLANS`` of the scheduling cell, flagged in
+``IRQ_STATUS.late_plan`` and in that cell's ``late_plan`` event.
 
 Results and indications
 -----------------------
@@ -437,13 +465,23 @@ slots *n*, *n* + 1 and *n* + 2. The state survives commits and is cleared only b
 A few consequences of these rules are worth spelling out. Delay lines count accepted ticks of the
 cell, not slot numbers. A switch to the group the cell is already in still counts in ``SWITCHES``,
 and a switch to group 1 always restarts the timer. A found result restarts the timer in group 0 as
-well, where it does not count. A restart does not cancel a fallback that is already scheduled. The
-feedback rules use the delays, skip durations and fallback timer taken at each tick of the cell. A
-tick's own step, and every result accepted after it up to the cell's next tick, use the settings
-active when that tick was accepted, so a new bank reaches them at the first tick after the one that
-carries its commit. This holds when the carrying tick is planned before the cell's next tick, as it
-is in normal operation. If the tick queue holds it longer, the new settings arrive a tick later. Results of an
-unconfigured cell are handled like any other cell's.
+well, where it does not count. A restart does not cancel a fallback that is already scheduled.
+Results of an unconfigured cell are handled like any other cell's.
+
+The feedback rules use the delays, skip durations and fallback timer taken at each tick of the cell.
+A tick's own step, and every result accepted after it up to the cell's next tick, use the settings
+active when that tick was accepted. For this rule a commit counts as active from the first tick
+after the one that carries it, however long the tick queue holds the carrying tick. For example, if
+tick *n* carries a commit that changes ``skip_delay`` from 2 to 0 and tick *n* + 1 is accepted
+before tick *n* is planned, tick *n* still steps with the old settings, and tick *n* + 1 and the
+results after it already use a ``skip_delay`` of 0.
+
+If the commit is refused at the swap, the ticks of the cell accepted between the carrying tick and
+the refusal, and the results after them, have used the refused settings. Indications already
+written into the delay lines stay where they are. The first tick of the cell accepted after the
+refusal, and every later one, use the active settings again. A commit withdrawn after its carrying
+tick was accepted leaves the active settings in use from the next tick on. If a new commit is
+already pending when that next tick is accepted, that tick still uses the withdrawn settings.
 
 Registers
 ---------
@@ -674,7 +712,7 @@ wraps, and is updated within 16 cycles of its event.
      - Dropped user-specific parts of the cell's carrier
    * - 0x18
      - ``COMMON_OVERFLOWS``
-     - Plans with a common overflow
+     - Plans of the cell, as scheduling cell, with a common overflow
    * - 0x1C
      - ``RESULTS_FOUND``
      - Results with ``found`` set, by addressed cell

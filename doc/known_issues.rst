@@ -1,8 +1,8 @@
 Known issues
 ============
 
-Each line is an open point with its reason. Failing tests would be listed in
-``dv/known_failures.list`` as well, and at present that list is empty.
+Each line is an open point with its reason. No test fails at present, so ``dv/known_failures.list``
+is empty.
 
 Features and rules
 ------------------
@@ -13,22 +13,13 @@ Features and rules
 
    * - Issue
      - Reason
-   * - Scheduled cells are not held to limits of their own.
-     - Candidates that a scheduling cell monitors for the cells it schedules count against the
-       scheduling cell's limits (interface specification, "Counting and admission"). Per-cell
-       totals would need a bitmap and node table per scheduled cell. Firmware that needs a bound
-       per scheduled cell cannot express it today.
-   * - New feedback settings can reach the delay lines one tick late.
-     - Delays, skip durations and the fallback timer of a new bank take effect at the first tick
-       of the cell after the swap. When the tick queue holds the carrying tick for more than a slot,
-       that is one tick later than the rule in the interface specification gives.
-   * - Plan completion of a newer plan is taken no earlier than that of an older one.
-     - The emitter closes plans in order. When an older plan's last beat waits on one stream while
-       a newer plan's last beat is accepted on another, the newer plan's lateness is measured to
-       the older plan's completion, so ``LATE_PLANS`` can count it late when it was not.
-   * - In the reduced build a plan with more than 2,048 jobs waits for results.
-     - This can only happen through a common overflow. A decoder that answers only after
-       ``tlast`` would then deadlock.
+   * - Settings of a commit refused at the swap are used by the ticks accepted before the refusal.
+     - The feedback unit takes a commit's delays, skip durations and fallback timer from the tick
+       after the carrying tick, before the swap has decided. The outcome is specified (interface
+       specification, "Results and indications"), and indications already in the delay lines stay.
+       A rule that waited for the swap would delay every tick behind a held carrying tick.
+   * - A withdrawn commit's settings reach one tick when a new commit is pending at that tick.
+     - The copy of the pending settings is taken at the carrying tick. The outcome is specified.
    * - The order of an entry's CE beats before its jobs is checked only by an assertion inside the
        emitter.
      - The ports do not show when a beat was first presented.
@@ -46,14 +37,55 @@ Performance and implementation
        plan.
      - Each modular multiply takes 18 cycles plus one per set multiplier bit. Target 1 still
        holds with this (``target1`` variant (c)).
-   * - A descriptor with new operands and fewer than about 20 candidates stalls the candidate
-       stream for the rest of its set-up.
-     - The per-level divisions run serially. Related descriptors reuse the results and do not stall.
-   * - Several arithmetic paths do not yet follow the power discipline in full.
-     - The list is in the power document, with the change each one needs.
-   * - The synthesized design meets 425 MHz with little margin on the hash engine's set-up path.
-     - Synthesis trades spare time for area. A register stage before the level set-up is the
-       planned fix should layout show a miss.
+   * - A stream of small descriptors runs at 0.454 candidates a cycle.
+     - The set-up of a descriptor with new operands takes 11 cycles, and the next descriptor's set-up
+       is hidden only behind the current one's candidates. A descriptor whose divisions are all
+       reused still passes set-up at most once every three cycles. A result buffer between set-up
+       and stream (about 350 flops) would hide small parts behind large ones. The target 1 mix runs
+       at 0.976 (hash unit bench, ``throughput_small`` and ``throughput_target1``).
+   * - The tracker's decision compares take a popcount of stage C flops, not flops directly.
+     - Stage C adds the popcounts of its own operation and of the one in stage D and compares both
+       against the room flops. The operands are registered one adder level earlier.
+   * - Every part re-reads the set rows of all scheduled cells for Mmax.
+     - Row reads grow with carriers times parts. Target 1 variant (d), one cell scheduling all
+       eight, takes 3,308 cycles.
+   * - Lateness relies on the calendar's stamp counter and on one decision event per popped tick,
+       in order.
+     - These are checked by assertions only.
+   * - The node-table enables are gated with the reset pin.
+     - In simulation, flops below the reset synchronizer keep their random start value until the
+       first clock edge when the synchronizer starts low, and the gate keeps the node-table
+       assertions from seeing them. No test or mutant distinguishes the gate, because only a rare
+       start state (``active_mid_plan`` seed 63) reaches it.
+
+Layout
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - The tracker and budget engine layouts fail on router DRC at the memory pins.
+     - Each holds eight (flagship tracker: sixteen) ``fakeregfile_128x64`` macros. Their M4 pins are
+       0.144 um apart and the macro's M4 power stripes end 24 nm from them. Two attempts with the
+       macro halo (2 um gave 1,273 violations on the flagship tracker, 5 um gave 678) left the
+       best figures in ``pnr/README.rst``: 678 and 75 violations in the flagship tracker and
+       budget engine, 678 and 461 in the reduced build. With the violations left, the flow stops
+       before its timing report, so these four layouts have no slack figures.
+   * - The layout figures are from an earlier commit.
+     - ``make pnr`` was last run on the sources of commit 8419674, before the carrier-local view
+       doubled the tracker's memories. A trial run on the later sources gave 1,136 and 515 violations
+       in the flagship tracker and budget engine. Ten units passed there as before.
+   * - The logic of ``cal_top`` and the wires between units are not laid out.
+     - Both builds are past 40,000 cells, so each unit is laid out on its own on the ungated clock.
+       The SDC's port budget stands in for the wires between units.
+   * - The fast corner times the memories with slow-corner data.
+     - The platform's memories have a single Liberty view.
+   * - Equivalence is proved unit by unit, and the gate-level tests are functional.
+     - The top level is not proved. The gate-level tests run without timing, with our own models of
+       the memories.
 
 Verification
 ------------
@@ -64,25 +96,56 @@ Verification
 
    * - Issue
      - Reason
-   * - The proof of admission and rollback is bounded.
-     - Each task checks 30 to 40 cycles from reset at small sizes (one cell, 16 CCEs per
-       occasion, a 16-entry pending list, three of the ten sets, a candidate limit of at most 8).
-       Induction did not converge. The bitmap check at idle after a rollback is covered by the
-       simulation twin only, and the RTL's own assertions are not part of the proof. The formal
-       README gives the depths and the rest of what is left out.
-   * - The test plan's cover points are few and sit at the ports.
-     - The corner cases of the requirements are reached by directed tests, which the reference
-       model checks, rather than counted by cover points.
-
-Sign-off steps not run
-----------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Step
-     - Reason
-   * - Place and route, routed-netlist equivalence and the gate-level test (``make pnr``).
-     - Not built yet. Synthesis also reports that the synchronized reset net is unbuffered before
-       placement, so its recovery timing is open until layout.
+   * - The proof of admission and rollback is bounded, and only one configuration reaches a
+       rollback.
+     - Each task checks 30 to 46 cycles from reset at small sizes (two cells, 16 CCEs per
+       occasion, a 16-entry pending list, three of the ten sets, candidate limits of at most 8).
+       That covers one plan up to the first decision of each carrier and the start of the second
+       carrier. Only the roll tasks, with one set for each carrier, reach a whole rollback, and the
+       node table after it is checked in simulation only. The decisions of a second carrier, a
+       common overflow followed by a scheduled carrier that fits and a second plan are checked by
+       the simulation twin and the unit testbench only. Two unbounded attempts (k-induction and
+       ABC's pdr, with invariants on totals, pending pointers and open parts) timed out after 15
+       minutes each. The RTL's own assertions are not part of the proof. The formal README gives
+       the depths and the rest of what is left out.
+   * - The carrier-local view is checked only through the carrier totals.
+     - Neither the unit testbench nor the proof compares it bit by bit.
+   * - ``LAST_PLAN`` and ``LAST_PLAN_SLOT`` are compared only once a plan is known to be decided and
+       the bus is free between slots.
+     - In the flagship random shards that was 44,297 of about 64,000 carrier outcomes, and 6,145 of
+       8,343 in the reduced build. A register written late but inside the model's settling bound
+       is not caught.
+   * - The model does not predict a commit withdrawn or refused between its carrying tick's
+       acceptance and its planning.
+     - The model swaps at the carrying tick's acceptance. Such cases are counted as hazards and left
+       unchecked.
+   * - The scoreboard's limit check on jobs seen at the ports is against the sum of the carriers'
+       limits.
+     - Jobs cannot be attributed to a carrier at the ports. The exact per-carrier check is made on
+       ``LAST_PLAN``.
+   * - Two emitter cover points count both lanes together.
+     - Verilator sums a labelled cover property over generate iterations, so ``cov_job_backpressure``
+       and ``cov_lane_out_of_ids`` do not show each lane. The port covergroups count stalls per
+       lane.
+   * - ``cov_context_wait`` and ``cov_pending_full`` approximate their states.
+     - The first watches plan-end entries leaving the pending list, because the context-free pulse
+       can arrive while the budget engine's clock is stopped. The second counts the list within its
+       credit margin of full.
+   * - Two mutant rows name text that occurs more than once in their file.
+     - M38 (tracker) and M22 (pending list) are found only at their recorded line, so an edit above
+       them makes them gone and fails ``make mutants`` until the line number is updated.
+   * - ``make coverage`` takes longer than the CI aim of half an hour on a loaded machine, and runs
+       the random tests shortened.
+     - The testbenches are large when converted, and the budget testbench alone compiles for many
+       minutes. A converted flagship random run covers about 15 us of simulated time a second, so
+       coverage runs one shard of 400 slots (``dv/coverage/plusargs.list`` and ``skip.list``).
+   * - Under Verilator the flagship ``random_slots`` seed 60 builds a scheduling group that the swap
+       refuses.
+     - The random generator of scheduled cells draws DCI sizes from the scheduling cell's whole
+       list, so a group can pass 16 variants. The refusal follows the specification, but the test
+       expects the commit to be accepted. The simulator's draws for that seed stay within 16, and
+       the coverage run leaves this shard out.
+   * - The decode-lane model holds results until the cell ticks again.
+     - A test that stops ticking a cell while results are held waits for the cycle watchdog.
+   * - Random rounds in which firmware held a cell for a commit are not counted as slots.
+     - ``random_slots`` counts a slot only when every cell ticked, and reports the held rounds apart.

@@ -56,7 +56,8 @@ the table RAM is done).
      - the budget engine, the hash engine or the store is clocked
 
 The chains in the last column exist because these units hand single-cycle pulses to each other.
-The budget engine pulses ``plan_start`` to the tracker and ``plan_sum`` to the feedback unit, the
+The budget engine pulses ``plan_start`` and ``carrier_start`` to the tracker and ``plan_sum`` to the
+feedback unit, the
 hash engine pulses ``level_empty_valid``, the store sends register-bus requests and commit
 refusals, and the feedback unit sends id checks to the emitter. A pulse sent to a stopped unit
 would be lost, so the receiver is always clocked when the sender is.
@@ -92,7 +93,8 @@ second.
      - ``res_tready``
 
 The single-cycle pulses between units are not masked (row and swap responses, register-bus
-requests and responses, commit refusals, entries and set ends, ``plan_start``, ``plan_sum``,
+requests and responses, commit refusals, entries and set ends, ``plan_start``, ``carrier_start``,
+``plan_sum``,
 level-empty pulses, calendar and emitter events, id checks and their answers, snapshots). Every
 producer keeps its ``idle`` output low while such a pulse flop is high, so it is clocked in the
 cycle that clears the pulse, and the chains above keep the receiver clocked.
@@ -124,11 +126,13 @@ power controller relies on it, and an idle unit may lose its clock at any cycle.
        idle
    * - Emitter
      - both id pools are ready and not busy, the input queue and issue stage are empty, no lane
-       holds a job, the CE and close queues are empty, no free pulse or id check is in flight, and
-       no entry or id check is arriving
+       holds a job, the CE queue is empty, no plan waits for completion, no completion report, free
+       pulse or id check is in flight, and no entry or id check is arriving
    * - Feedback unit
      - no input is arriving, the result and tick pipeline is empty, the event registers are clear,
-       and the register block has no access in flight and ``irq`` has caught up with its causes
+       the register block has no access in flight and ``irq`` has caught up with its causes, and
+       neither age watcher has a step to take or is due to look again. While a tick or a plan is in
+       flight a watcher looks again every 2,048 cycles of ``now``.
 
 We checked every term against the unit's state machines and output flops by reading the RTL and
 found no case in which ``idle`` is high while the unit holds work.
@@ -139,8 +143,9 @@ A slot without occasions
 Inside the calendar nothing changes between ticks. The stamp counter ``now`` runs only while a
 tick or a plan is in flight and for 15 cycles after, because stamps are taken only then. A tick of a cell whose sets are all off time goes through these steps:
 
-1. The calendar checks the tick, stamps it and queues it. ``tick_valid`` wakes the feedback unit,
-   and the tick event reaches it one cycle later.
+1. The calendar registers the tick with the stamp of its port cycle, checks it in the next cycle
+   and queues it. ``tick_valid`` wakes the feedback unit, and the tick event reaches it in the
+   cycle of the check.
 2. The feedback unit runs the tick down its pipeline, steps the cell's group, skip and fallback
    state, returns the snapshot five cycles after the event and counts the tick.
 3. The calendar pops the tick. If no set of the cell can join (the cell is inactive, or every set
@@ -150,7 +155,9 @@ tick or a plan is in flight and for 15 cycles after, because stamps are taken on
 4. No set is on time, so no plan tag is taken and no Y or plan request is sent. The hash engine,
    tracker and budget engine stay stopped.
 
-The store is clocked for the row reads, and the feedback unit for its tick steps. Through the
+The calendar's decision on the tick wakes the feedback unit for one more cycle, in which it drops
+the tick from its age watch. The store is clocked for the row reads, and the feedback unit for its
+tick steps. Through the
 chains the feedback unit is also clocked during the row reads, and the emitter whenever the
 feedback unit is, although the emitter has nothing to do in such a slot. A pending commit adds the
 swap and the background copy of the new bank to the store's time. The ``idle_slots`` test measures
@@ -195,7 +202,7 @@ flagship build.
      - Complies
    * - Calendar
      - Stamp counter ``now``
-     - ``cal_calendar.sv:95``
+     - ``cal_calendar.sv:116``
      - 16
      - its own flop
      - yes, counts only while a tick or a plan is in flight and 15 cycles after
@@ -203,15 +210,15 @@ flagship build.
      - yes
    * - Calendar
      - Tick slot check against slots per frame
-     - ``cal_calendar.sv:115``
+     - ``cal_calendar.sv:172``
      - 7
-     - the tick port, shifted by the port's numerology
+     - ``tick_in_q``, the tick port registered in its own cycle
      - yes, once a tick
-     - shift amount is a port
-     - No. Register the tick fields and check them a cycle later.
+     - yes (shift by ``tick_in_q.numerology``)
+     - Yes
    * - Calendar
      - Frame times 10
-     - ``cal_calendar.sv:490``
+     - ``cal_calendar.sv:547``
      - 14
      - ``tick_q``
      - yes
@@ -219,7 +226,7 @@ flagship build.
      - Yes
    * - Calendar
      - Slot count, frame slots shifted by numerology plus slot
-     - ``cal_calendar.sv:493``
+     - ``cal_calendar.sv:550``
      - 17
      - ``frame_slots_q``, ``tick_q``
      - yes
@@ -283,7 +290,7 @@ flagship build.
      - Yes
    * - Hash
      - Y slot distance ×3
-     - ``cal_y_datapath.sv:152``
+     - ``cal_y_datapath.sv:155``
      - 8
      - request and store registers loaded at the take
      - yes
@@ -291,7 +298,7 @@ flagship build.
      - Yes
    * - Hash
      - Y frame compare ×3
-     - ``cal_y_datapath.sv:156``
+     - ``cal_y_datapath.sv:159``
      - 10
      - same
      - yes
@@ -299,21 +306,28 @@ flagship build.
      - Yes
    * - Hash
      - Y restart exponent, slot plus 1 ×3
-     - ``cal_y_datapath.sv:159``
+     - ``cal_y_datapath.sv:162``
      - 8
      - ``slot_q``
      - yes
      - yes
      - Yes
    * - Hash
-     - Y exponent normalize shift and zero test ×3
-     - ``cal_y_datapath.sv:171``
+     - Y exponent leading one and zero test ×3
+     - ``cal_y_datapath.sv:172``, ``:183``
      - 8
      - exponent candidates, picked by ``use_store_q``
      - yes, once a request
-     - No, the shift amount is a priority encode
-     - No. Register the leading-one position and the zero flag in a cycle of their own before
-       ``YStart``.
+     - yes, both results go only into ``lead_q`` and ``zero_q`` in ``YLead``
+     - Yes
+   * - Hash
+     - Y exponent normalize shift ×3
+     - ``cal_y_datapath.sv:201``
+     - 8
+     - exponent candidates, picked by ``use_store_q``
+     - yes, once a request
+     - yes, the amount is ``lead_q``
+     - Yes
    * - Hash
      - Multiplier correction adder ×3
      - ``cal_mod_mult.sv:69``
@@ -332,57 +346,65 @@ flagship build.
      - Yes
    * - Hash
      - Set-up offset, Y plus n_CI
-     - ``cal_cand_setup.sv:69``
+     - ``cal_cand_setup.sv:112``
      - 18
-     - Y table read by the descriptor queue head, head n_CI
+     - capture register, whose Y is read from the Y table by the queue head and is 0 for a common
+       set
      - yes, once a descriptor
-     - yes (queue reads)
+     - yes
      - Yes
    * - Hash
      - Level minus K ×5
-     - ``cal_level_setup.sv:59``
+     - ``cal_level_setup.sv:52``
      - 11
-     - descriptor queue head
-     - yes
+     - capture register
+     - yes, once a descriptor
      - yes
      - Yes
    * - Hash
-     - Level reuse compares ×5
-     - ``cal_level_setup.sv:62``
+     - Level reuse compares ×10 (quotient and offset operands)
+     - ``cal_level_setup.sv:60``, ``:62``
      - 18
-     - last-operand registers, head, offset
-     - yes
+     - last-run registers, capture register, set-up offset
+     - yes, evaluated once a descriptor in the check cycle
+     - yes, the results are registered
+     - Yes
+   * - Hash
+     - Divider 3D adder ×10
+     - ``cal_serial_divider.sv:92``
+     - 11
+     - the divisor, from the capture register
+     - yes, once a descriptor, and the sum loads only at a start
      - yes
      - Yes
    * - Hash
-     - Serial divider step ×10
-     - ``cal_serial_divider.sv:38``
-     - 11
-     - partial remainder (picked by ``below_q``), divisor register
+     - Divider step, three subtractors side by side ×10
+     - ``cal_serial_divider.sv:61``
+     - 12
+     - partial remainder (picked by the registered one-hot ``pick_q``), D, 2D and 3D registers
      - yes, held when not busy
-     - yes (registered borrow)
+     - yes (registered pick)
      - Yes
    * - Hash
      - Level remainder minus span ×5
-     - ``cal_level_setup.sv:135``
+     - ``cal_level_setup.sv:150``
      - 9
-     - the divider's running remainder, ``span_q``
-     - No, toggles every divider step and is used after the last
+     - the quotient divider's remainder, forced to zero while the lane is busy, ``span_q``
+     - yes, changes once when the lane goes idle
      - yes
-     - No. Compute it from ``remainder_q`` in the cycle after the last step, or AND the operand
-       with ``quotient_last``.
+     - Yes
    * - Hash
      - Level offset mod K minus K ×5
-     - ``cal_level_setup.sv:139``
+     - ``cal_level_setup.sv:151``
      - 11
-     - the divider's running remainder, ``minus_k_q``
-     - No, toggles for all 19 steps and is used after the last
+     - the offset divider's remainder, forced to zero while the lane is busy and for common sets,
+       ``minus_k_q``
+     - yes, changes once when the lane goes idle
      - yes
-     - No. Compute it from ``offset_mod_q`` in the cycle after the last step, or AND the operand
-       with ``offset_last``.
+     - Yes
    * - Hash
      - Stream floor-term step adders
-     - ``cal_cand_stream.sv:82``, ``:146``
+     - ``cal_cand_stream.sv:82``, ``:167``
      - 9
      - step registers (picked by ``step_below_q``), level constants (picked by ``level_q``)
      - yes, move only on issue
@@ -390,7 +412,7 @@ flagship build.
      - Yes
    * - Hash
      - Stream floor base accumulate
-     - ``cal_cand_stream.sv:149``
+     - ``cal_cand_stream.sv:170``
      - 11
      - ``floor_base_q``, level constants, ``step_below_q``
      - yes
@@ -398,7 +420,7 @@ flagship build.
      - Yes
    * - Hash
      - Stream stage 0, floor and floor minus K
-     - ``cal_cand_stream.sv:181``
+     - ``cal_cand_stream.sv:202``
      - 11
      - same
      - yes
@@ -406,7 +428,7 @@ flagship build.
      - Yes
    * - Hash
      - Stream stage 1, floor mod K plus offset, and less K
-     - ``cal_cand_stream.sv:199``, ``:215``
+     - ``cal_cand_stream.sv:220``, ``:236``
      - 11
      - stage 0 registers, picked by their registered borrow
      - yes, stage 0 loads only on issue
@@ -414,7 +436,7 @@ flagship build.
      - Yes
    * - Hash
      - Stream stage 2, reduced start times L
-     - ``cal_cand_stream.sv:227``
+     - ``cal_cand_stream.sv:252``
      - 8
      - stage 1 registers, shift by ``p1_cand_q.level``
      - yes
@@ -422,7 +444,7 @@ flagship build.
      - Yes
    * - Tracker
      - Node address and CCE chunk mask ×2 (candidate, undo)
-     - ``cal_tracker.sv:168``
+     - ``cal_tracker.sv:178``
      - 10, 16
      - hash output queue head, ``undo`` register
      - yes, change only with a new operation
@@ -430,41 +452,33 @@ flagship build.
      - Yes
    * - Tracker
      - Hazard compares, node address ×3 and chunk ×2
-     - ``cal_tracker.sv:221``
+     - ``cal_tracker.sv:235``
      - 10
      - stage registers
      - yes
      - yes
      - Yes
    * - Tracker
-     - New-variant and new-CCE popcounts
-     - ``cal_tracker.sv:358``
+     - Popcounts of the variants and CCEs new to the carrier
+     - ``cal_tracker.sv:300``
      - 16
      - stage C register
      - yes
      - yes
      - Yes
    * - Tracker
-     - Limit compares
-     - ``cal_tracker.sv:286``
-     - 16, 12
-     - room and stage D registers
+     - Limit compares in stage C, against the rooms alone and after the stage D counts ×2
+     - ``cal_tracker.sv:304``
+     - 17, 13
+     - rooms, stage C popcounts, stage D counts (their six-bit sum for the second pair)
+     - yes, stage C loads only with an operation
      - yes
-     - yes
-     - Yes (their result is a select, see the next table)
+     - Yes (both answers are registered into stage D, see the next table)
    * - Tracker
-     - Totals and rooms, add on accept, subtract on undo
-     - ``cal_tracker.sv:388``
+     - Totals and rooms, add on accept
+     - ``cal_tracker.sv:537``
      - 12 to 17
      - totals, rooms, stage D counts
-     - yes
-     - yes
-     - Yes (its load enable is the tracker decision in the next table)
-   * - Budget
-     - Exceeds-limit compares
-     - ``cal_budget.sv:100``
-     - 16, 12
-     - ``set_end`` from the tracker, ``limits``
      - yes
      - yes
      - Yes
@@ -494,39 +508,39 @@ flagship build.
      - Yes
    * - Budget
      - Set order compares ×90
-     - ``cal_budget_setup.sv:148``
+     - ``cal_budget_setup.sv:146``
      - 4
      - set summaries of ``plan_cell``
      - yes, loaded once a plan
      - yes
      - Yes
    * - Budget
-     - Set popcounts (sets, user-specific sets)
-     - ``cal_budget_setup.sv:139``, ``:488``
+     - Part popcounts of the running carrier (parts, user-specific parts)
+     - ``cal_budget_setup.sv:174``
      - 10
-     - carrier mask, set summaries
-     - yes
-     - yes
+     - ``part_mask`` read by ``run_carrier``, set summaries
+     - yes, registered at the carrier start
+     - yes (flop pointer)
      - Yes
    * - Budget
      - Variant lookup compares ×32
-     - ``cal_budget_setup.sv:385``
+     - ``cal_budget_setup.sv:425``
      - 9
-     - variant map, captured row
-     - No, the captured row loads on every response, CORESET rows included
+     - variant map, lookup registers (``size0``, ``size1``, ``lookup_class``)
+     - yes, the lookup registers load only for the set row of the part's carrier
      - yes
-     - No. Load class and sizes into lookup registers only for set rows that look up.
+     - Yes
    * - Budget
-     - Lowest-bit clears of symbols, carriers and readers
-     - ``cal_budget_setup.sv:223``, ``:565``
+     - Lowest-bit clears of symbols and readers
+     - ``cal_budget_setup.sv:291``, ``:650``
      - 14
-     - set buffer (picked by ``emit_buffer``), walk registers
+     - part buffer (picked by ``emit_buffer``), walk registers
      - yes
      - yes
      - Yes
    * - Emitter
      - CE count popcount
-     - ``cal_emitter.sv:252``
+     - ``cal_emitter.sv:282``
      - 16
      - issue-stage entry
      - yes
@@ -534,7 +548,7 @@ flagship build.
      - Yes
    * - Emitter
      - Variant count popcount
-     - ``cal_emitter.sv:292``
+     - ``cal_emitter.sv:320``
      - 16
      - issue-stage entry
      - yes
@@ -542,44 +556,52 @@ flagship build.
      - Yes
    * - Emitter
      - Lane balance, outstanding difference plus step
-     - ``cal_emitter.sv:387``
+     - ``cal_emitter.sv:397``
      - 15
-     - ``outstanding_diff`` and a step from the same cycle's grants
+     - ``outstanding_diff`` and a step from the push and free flags, registered a cycle earlier
      - yes, loads only on a step
-     - No, the step comes from the grant logic
-     - No. Register the push and free flags and add them a cycle later.
+     - yes
+     - Yes
    * - Emitter
      - Lane balance tie compare
-     - ``cal_emitter.sv:349``
+     - ``cal_emitter.sv:425``
      - 15
-     - ``outstanding_diff``
+     - the new difference, into the flop ``lanes_tied``
+     - yes, only on a step
      - yes
-     - yes
-     - Yes (its result is a select, see the next table)
+     - Yes
    * - Emitter
-     - Outstanding-id compares ×3 per lane
-     - ``cal_lane_out.sv:104``
+     - Outstanding-id compares ×6 per lane (held job, two queue entries, three recent ids)
+     - ``cal_lane_out.sv:136``, ``:142``
      - 13
-     - held job, queue entries, ``check_index_q``
-     - No, they toggle with every job that moves and are used only during an id check
+     - job ids ANDed with the id pool's check-pending flop, ``check_index_q``
+     - yes, the ids are zero outside a check
      - yes
-     - No. AND the id fields with a check-pending input.
+     - Yes
    * - Emitter
      - Lowest free id ×2
-     - ``cal_id_pool.sv:153``
+     - ``cal_id_pool.sv:180``
      - 64
      - ``cur_word``
      - yes, changes only on allocation
      - yes
      - Yes
    * - Emitter
-     - Prefetch search ×2
-     - ``cal_id_pool.sv:266``, ``:273``
+     - Prefetch search ×2, lowest free word within each group of 16 and the group ORs
+     - ``cal_id_pool.sv:283``, ``:300``
      - 128
      - free-word summary, ``cur_addr``
      - yes, once per 64 allocations
      - yes
-     - Yes (its final pick is in the next table)
+     - Yes
+   * - Emitter
+     - Prefetch pick ×2, lowest group with a free word
+     - ``cal_id_pool.sv:311``
+     - 8
+     - group flops of the search
+     - yes
+     - yes, ``upper_found_q`` is a flop
+     - Yes
    * - Feedback
      - Cell counter adders ×13
      - ``cal_fb_counter.sv:47``
@@ -590,39 +612,55 @@ flagship build.
      - Yes
    * - Feedback
      - Global counter incrementers ×3
-     - ``cal_feedback.sv:461``
+     - ``cal_feedback.sv:740``
      - 32
      - counters, event flops
      - yes
      - yes
      - Yes
    * - Feedback
-     - Deadline elapsed time
-     - ``cal_feedback.sv:370``
+     - Deadline elapsed time, finish plus inverted arrival
+     - ``cal_feedback.sv:649``
      - 16
-     - stamp and arrival registers loaded at plan completion
+     - the emitter's completion report flops, loaded once per plan
      - yes
      - yes
      - Yes
    * - Feedback
      - Late compare
-     - ``cal_feedback.sv:358``
+     - ``cal_feedback.sv:632``
      - 16
-     - ``elapsed_q``, ``deadline``
+     - ``elapsed_q``, ``deadline``, the plan's age classes
      - yes
+     - yes
+     - Yes
+   * - Feedback
+     - Age of the watched tick or plan ×2
+     - ``cal_feedback.sv:559``
+     - 16
+     - ``watch_now`` (loaded at a tick and every 2,048 cycles of ``now``) and the registered target
+     - yes, both move only at a tick, a step of the watcher or every 2,048 cycles
      - yes
      - Yes
    * - Feedback
      - Fallback timer decrement ×8
-     - ``cal_fb_cell.sv:91``
+     - ``cal_fb_cell.sv:100``
      - 16
-     - ``timer``, the cell's fallback setting
+     - ``timer``, the fallback setting of the tick
      - yes, the operands move only at a tick or result
+     - yes, ``counting`` comes from the timer flags and the settings flags
+     - Yes
+   * - Feedback
+     - Timer zero and one tests ×8
+     - ``cal_fb_cell.sv:176``
+     - 16
+     - the next timer value, into the flops ``timer_nonzero`` and ``timer_one``
+     - yes, only when the timer is written
      - yes
      - Yes
    * - Feedback
      - Skip count decrement ×8
-     - ``cal_fb_cell.sv:110``
+     - ``cal_fb_cell.sv:121``
      - 8
      - ``skip_count``, the cell's skip durations
      - yes
@@ -646,51 +684,24 @@ more in the RTL takes a flop, a state decode or a flop pointer as its select.
      - Select and data
      - Needed
    * - Tracker
-     - Decision loads: totals and rooms (58 bits), bitmap chunk, node write, entry register
-     - ``cal_tracker.sv:290``
-     - ``d_accept`` comes out of the two limit compares in the same cycle, once per candidate
-     - Compare in stage C against the room with and without the operation in stage D, register
-       both results, and pick in stage D with that operation's registered accept.
+     - Decision loads: totals and rooms (58 bits), bitmap chunks of both views, node writes, entry
+       register
+     - ``cal_tracker.sv:322``
+     - ``d_accept`` comes from the two registered stage C answers, picked by ``e_accept`` (the
+       registered accept of the candidate ahead), and from ``squash``, all flops
+     - None, complies
    * - Emitter
-     - Variant fields of a job (DCI size, class, RNTI, scrambling id)
-     - ``cal_emitter.sv:88``, ``:290``
-     - the variant pick is a lowest-bit network on ``ent.vids``, once per job
-     - Keep the two picks in flops, computed from the remaining variants when ``ent.vids`` is
-       written.
-   * - Emitter
-     - Job of each lane (about 100 bits before packing)
-     - ``cal_emitter.sv:418``
-     - ``first_lane`` comes from the tie compare, the room flags and a 64-bit full test of the id
-       word, once per job
-     - Keep the tie flag and the full flag of the current id word in flops.
-   * - Emitter
-     - Id check word and RAM write data (64 bits)
-     - ``cal_id_pool.sv:149``, ``:156``
-     - selects are two address compares and the full test of ``cur_word``, and both follow
-       ``cur_word`` at every allocation although they are used only during a check or a write-back
-     - Force the check word to zero outside ``check_pending``, register the two address hits at the
-       read, and keep the write data still while no write is due.
-   * - Emitter
-     - Prefetch pick (128 bits)
-     - ``cal_id_pool.sv:273``
-     - an OR over ``search_upper_q`` picks between two lowest-bit results, once per 64
-       allocations
-     - Register that OR together with ``search_upper_q``.
-   * - Hash
-     - Multiplier preset value ×3 (17 bits)
-     - ``cal_y_datapath.sv:217``
-     - a zero compare of the exponent, once per Y request
-     - Register the zero flag, as for the exponent shift in the table above.
+     - Closed plans (4 entries of 26 bits)
+     - ``cal_emitter.sv:616``
+     - ``end_ok`` places a new entry, once per plan
+     - yes, because the plan's tag and streams must be taken in the cycle its end entry leaves the
+       issue stage. The entries are still otherwise.
    * - Budget
      - Variant id picks (16-bit one-hot)
-     - ``cal_budget_setup.sv:395``
-     - the lookup compares, once per set row
-     - Register the two hit vectors and pick a cycle later.
-   * - Feedback
-     - Fallback timer step ×8 (16 bits)
-     - ``cal_fb_cell.sv:91``
-     - ``counting`` comes from zero and one compares of the timer, once per tick of the cell
-     - Keep the nonzero and one flags of the timer in flops.
+     - ``cal_budget_setup.sv:433``
+     - the hit vectors are registered after the lookup compares, and the pick is made from those
+       flops a cycle later
+     - None, complies
    * - Feedback
      - Register read data (12 counters, state, events and last plan of a cell)
      - ``cal_fb_regs.sv:204``
@@ -699,15 +710,17 @@ more in the RTL takes a flop, a state decode or a flop pointer as its select.
      - yes
    * - Store
      - Shadow settings of the addressed cell (8 to 1)
-     - ``cal_store_apb.sv:220``
-     - ``decoded_cell`` depends on a feedback-range compare of ``addr_q``, once per APB access
-     - Register the range decision with ``addr_q``.
+     - ``cal_store_apb.sv:224``
+     - ``setting_cell``, three address bits of ``addr_q``, once per APB access. Only a setting
+       access uses the image, and its cell is always in those bits, so the feedback-range decode
+       no longer reaches the select.
+     - yes
 
 RAM enables
 ~~~~~~~~~~~
 
-Every RAM read and write enable is qualified by work, so all four RAMs are quiet in an idle unit
-even while its clock runs.
+Every RAM read and write enable is qualified by work, so all five RAMs of the flagship are quiet
+in an idle unit even while its clock runs.
 
 .. list-table::
    :header-rows: 1
@@ -719,14 +732,17 @@ even while its clock runs.
    * - Table RAM (one port)
      - ``client_valid`` or an internal grant (``cal_store_table.sv:166``)
      - start-up clear, or an internal write grant
-   * - Node table
-     - an operation in stage A that is not a set end (``cal_tracker.sv:302``)
-     - ``node_write``, an accepted candidate with new variants or an undo
+   * - Node table, global view
+     - an operation in stage A that is not a set end (``cal_tracker.sv:335``)
+     - ``node_write``, an accepted candidate with variants new to the plan, or an undo
+   * - Node table, carrier-local view (flagship)
+     - a candidate in stage A (``cal_tracker.sv:366``)
+     - ``local_node_write``, an accepted candidate with variants new to the carrier
    * - Pending list
      - a replay or a pending read that has credit (``cal_budget_pending.sv:76``)
      - an entry or the plan-end entry
    * - Outstanding ids
-     - an id check or a prefetch (``cal_id_pool.sv:192``)
+     - an id check or a prefetch (``cal_id_pool.sv:221``)
      - start-up clear, a check write-back, or the write-back of a full current word
 
 Scope of this review
@@ -737,4 +753,7 @@ of the interface specification, the requirements, and sections 2.4.3, 3.6 and th
 chapter 4 of the reference thesis. We ran the ``idle_slots`` test once on the flagship build (seed
 1) to see which enables rise in slots without occasions. We ran no power analysis, captured no
 switching activity and give no power figure here. The reduced build was not reviewed apart from
-the flagship, and the RAM macros were treated as black boxes.
+the flagship, and the RAM macros were treated as black boxes. The rows of the emitter and the
+feedback unit were checked again against their RTL after the lane-balance, variant-pick, id-pool,
+completion and age-watch changes in those units, and ``idle_slots`` was run again on the flagship
+build (seed 21).

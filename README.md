@@ -45,10 +45,14 @@ clocked only in slots that need them. It is written in SystemVerilog for one 425
   at the commit request and swapped at the cell's next tick.
 - Occasion resolution across numerologies 0 to 3 with firmware periodicity, offset, duration and
   first-symbol bitmap.
-- The NR search-space hash at one candidate per cycle, with the Y jump over skipped slots by
-  square-and-multiply on three datapaths.
+- The NR search-space hash at one candidate per cycle, with the five per-level divisions side by
+  side and the next descriptor set up while the current one streams, and the Y jump over skipped
+  slots by square-and-multiply on three datapaths.
 - Exact counting of candidates and non-overlapped CCEs per occasion, duplicates merged across
-  sets, DCI sizes and carriers, with set-by-set admission, rollback and suffix drops.
+  sets, DCI sizes and carriers. Every carrier of a plan, the scheduling cell's own and each
+  scheduled cell, is held to its own cell's limits, with part-by-part admission, rollback and drops
+  as a suffix per carrier. Each plan's outcome per cell is readable in `LAST_PLAN` and
+  `LAST_PLAN_SLOT`.
 - Decode jobs balanced over the lanes with 8,192 job ids per flagship lane, and CE requests packed
   up to four per beat.
 - Search-space set group switching, PDCCH skipping and the group fallback timer, each after its
@@ -56,17 +60,19 @@ clocked only in slots that need them. It is written in SystemVerilog for one 425
 - Six clock-gated units and a C register header (`include/cal_pdcch_regs.h`).
 
 The specification is `doc/interface.rst`. `doc/architecture.rst` explains the units,
-`doc/power.rst` the clock gating and arithmetic, `doc/design_review.rst` the review findings and
-`doc/known_issues.rst` what is still open.
+`doc/power.rst` the clock gating and arithmetic, `doc/test_plan.rst` the cover points and the
+tests that reach them, `doc/design_review.rst` the review findings and `doc/known_issues.rst` what
+is still open. Layout is described in `pnr/README.rst`.
 
 ## Running the checks
 
 ```
-make ci          # lint, elab, test and mutants, the CI set
+make ci          # lint, elab, test, mutants, coverage and formal: the CI set
 make test        # unit and top-level tests only
 make synth       # synthesis and timing of both builds at the slow corner
 make formal      # proof of admission and rollback in the budget engine
-make coverage    # line and branch coverage of the RTL
+make coverage    # line and branch coverage of the RTL and the test plan's cover points
+make pnr         # layout, routed equivalence and gate-level tests, outside CI
 ```
 
 `.ci/run` runs `make ci`. The tools that each step uses, and their versions, are listed in

@@ -80,21 +80,32 @@ make pnr         # layout, routed equivalence and gate-level tests, outside CI
 
 ## Measured results
 
-Each figure comes from the make target named beside it, on the RTL of this commit.
+Each figure comes from the make target named beside it, on the RTL of this commit unless the row
+says otherwise. A slot of the flagship is a round in which every one of the eight cells ticks once.
+A slot of the reduced build is one tick of its one cell.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
 | Worst-case flagship plan, tick to last accepted beat: eight cells, ten sets, five levels of eight candidates, two DCI sizes, all kept, no result returned before the slot is on air | 4,363 cycles | 8,000 cycles | `make test` (`target1`, variant a) |
-| The same with every cell on 8 occasions of N = 256 | 4,758 cycles | 8,000 cycles | `make test` (`target1`, variant b) |
-| The same in the first slot after a long DRX gap | 4,349 cycles | 8,000 cycles | `make test` (`target1`, variant c) |
-| Random slots with every job and CE request matching the reference model, flagship | 20,016 slots, 203,085 jobs, 528,683 CE requests, 0 mismatches | 20,000 slots | `make test` (`random_slots`, seed 19) |
-| Random slots, reduced build | 20,026 slots, 85,856 jobs, 234,457 CE requests, 0 mismatches | 20,000 slots | `make test` (`random_slots`, seed 20) |
-| Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.215% for the union, 0.196% store, 0.215% emitter and feedback, 0 for the rest | under 1% | `make test` (`idle_slots`) |
-| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +34 ps and +48 ps | 0 or more | `make synth` |
-| Flagship size | 105,767 cells, 25,109 flops, 19 RAM macros, 16,454 um² of cells | | `make synth` |
-| Mutants | 28 of 30 killed, 2 waived as equivalent with a reason | at most 2 waived | `make mutants` |
-| RTL line and branch coverage over the test lists, after listed exclusions | 99.9% of lines, 99.3% of branches | 90% | `make coverage` |
-| Admission and rollback in the budget engine with the tracker at 16 CCEs per occasion | every bounded proof passes (depths 32 to 40 from reset), and the same properties hold in random simulation | | `make formal` |
+| The same with every cell on 8 occasions of N = 256 | 4,768 cycles | 8,000 cycles | `make test` (`target1`, variant b) |
+| The same in the first slot after a long DRX gap | 4,343 cycles | 8,000 cycles | `make test` (`target1`, variant c) |
+| The same with one cell scheduling all eight carriers | 3,308 cycles | 8,000 cycles | `make test` (`target1`, variant d) |
+| Random slots with every job and CE request matching the reference model, flagship, four shards summed | 20,005 slots, 55,953 plans, 1,346,314 jobs, 3,488,323 CE requests, 0 mismatches | 20,000 slots | `make test` (`random_slots`, seeds 19, 60, 61, 62) |
+| Slots of that run with a dropped part, with one on a scheduled carrier, with a rollback and with a common overflow | 12,195, 6,053, 11,565 and 6,233 | | `make test` (`random_slots`) |
+| Random slots, reduced build | 20,004 slots, 8,343 plans, 191,869 jobs, 476,779 CE requests, 0 mismatches, 1,771 slots with a drop, 1,530 with a rollback, 939 with a common overflow | 20,000 slots | `make test` (`random_slots`, seed 20) |
+| Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.262% for the union, emitter and feedback, 0.196% store, 0 for the rest | under 1% | `make test` (`idle_slots`) |
+| Hash engine, candidates per cycle over small descriptors with changing N and Mmax, and over the target 1 mix | 0.454 and 0.976 | | `make test` (hash unit bench, `throughput_small` and `throughput_target1`, seed 1) |
+| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +197 ps and +342 ps | 0 or more | `make synth` |
+| Flagship size | 126,851 cells, 30,404 flops, 27 RAM macros, 19,885 um² of cells | | `make synth` |
+| Mutants | 37 of 39 killed, 2 waived as equivalent with a reason | at most 2 waived | `make mutants` |
+| RTL line and branch coverage over the test lists, after listed exclusions, and the test plan's cover points | COVERAGE_FIGURE | 90% | `make coverage` |
+| Admission and rollback in the budget engine with the tracker, two carriers at 16 CCEs per occasion | every bounded proof passes (depths 30 to 46 from reset), and the same properties hold in random simulation | | `make formal` |
+| Layout of each unit of both builds | 10 of 14 unit layouts pass at both corners with no violation, the tracker and budget engine of both builds fail on router DRC, every routed unit is proved equal to its RTL (figures from the sources of commit 8419674) | | `make pnr` |
+| Gate-level tests of the synthesized netlists, one top-level test and a start from unknown values | pass in both builds | | `make pnr` (gate-level step) |
 
-Place and route, routed-netlist equivalence and the gate-level test (`make pnr`) have not been
-built or run. The open points are listed in `doc/known_issues.rst`.
+`make pnr` lays out each of the seven units of both builds on its own, from one config
+(`pnr/config.mk`) and one SDC (`syn/cal.sdc`), because both builds are past 40,000 cells at
+synthesis while every unit stays under 30,000. Reduced sizes were no option, because the reduced
+build is already the smallest configuration of the RTL. The logic of `cal_top` and the wires
+between units are not laid out. `pnr/README.rst` has the flow and the figures, and the open points
+are listed in `doc/known_issues.rst`. No release is declared while layout fails.

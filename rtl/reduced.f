@@ -1,3 +1,4 @@
+rtl/lib/cal_bits_pkg.sv
 rtl/cal_pkg.sv
 rtl/cal_regs_pkg.sv
 rtl/hash/cal_hash_pkg.sv

@@ -1,3 +1,4 @@
+rtl/lib/cal_bits_pkg.sv
 rtl/cal_pkg.sv
 rtl/lib/cal_fifo.sv
 rtl/lib/cal_ram_1p.sv

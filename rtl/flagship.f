@@ -26,7 +26,9 @@ rtl/hash/cal_y_datapath.sv
 rtl/hash/cal_y_unit.sv
 rtl/hash/cal_hash.sv
 rtl/tracker/cal_tracker.sv
-rtl/budget/cal_budget_setup.sv
+rtl/budget/cal_budget_order.sv
+rtl/budget/cal_budget_fetch.sv
+rtl/budget/cal_budget_emit.sv
 rtl/budget/cal_budget_pending.sv
 rtl/budget/cal_budget.sv
 rtl/emitter/cal_id_pool.sv

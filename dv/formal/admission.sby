@@ -55,9 +55,9 @@ pdr: abc pdr
 kind: smtbmc yices
 
 [script]
-deep: read_slang -DFORMAL -G MaxNCce=4 -G MaxPlanSets=2 -G MaxSymbols=1 -G UsedSets=2 -G MaxPlans=1 -G ReadyStore=1 -G Eager=1 -G AllItems=1 -G ItemOccasions=2 -G ItemVids=4 -G SingleSize=1 --top cal_formal_top cal_bits_pkg.sv cal_pkg.sv cal_fifo.sv cal_ram_1r1w.sv cal_tracker.sv cal_budget_setup.sv cal_budget_pending.sv cal_budget.sv cal_formal_node.sv cal_formal_cce.sv cal_formal_harness.sv cal_formal_top.sv
-roll: read_slang -DFORMAL -G MaxNCce=4 -G MaxPlanSets=2 -G MaxSymbols=1 -G UsedSets=1 -G MaxPlans=1 -G ReadyStore=1 -G Eager=1 -G AllItems=1 -G ItemOccasions=1 -G ItemVids=2 -G SingleSize=1 --top cal_formal_top cal_bits_pkg.sv cal_pkg.sv cal_fifo.sv cal_ram_1r1w.sv cal_tracker.sv cal_budget_setup.sv cal_budget_pending.sv cal_budget.sv cal_formal_node.sv cal_formal_cce.sv cal_formal_harness.sv cal_formal_top.sv
-wide: read_slang -DFORMAL -G MaxNCce=16 -G MaxPlanSets=3 -G MaxSymbols=2 -G UsedSets=3 -G MaxPlans=4 --top cal_formal_top cal_bits_pkg.sv cal_pkg.sv cal_fifo.sv cal_ram_1r1w.sv cal_tracker.sv cal_budget_setup.sv cal_budget_pending.sv cal_budget.sv cal_formal_node.sv cal_formal_cce.sv cal_formal_harness.sv cal_formal_top.sv
+deep: read_slang -DFORMAL -G MaxNCce=4 -G MaxPlanSets=2 -G MaxSymbols=1 -G UsedSets=2 -G MaxPlans=1 -G ReadyStore=1 -G Eager=1 -G AllItems=1 -G ItemOccasions=2 -G ItemVids=4 -G SingleSize=1 --top cal_formal_top cal_bits_pkg.sv cal_pkg.sv cal_fifo.sv cal_ram_1r1w.sv cal_tracker.sv cal_budget_order.sv cal_budget_fetch.sv cal_budget_emit.sv cal_budget_pending.sv cal_budget.sv cal_formal_node.sv cal_formal_cce.sv cal_formal_harness.sv cal_formal_top.sv
+roll: read_slang -DFORMAL -G MaxNCce=4 -G MaxPlanSets=2 -G MaxSymbols=1 -G UsedSets=1 -G MaxPlans=1 -G ReadyStore=1 -G Eager=1 -G AllItems=1 -G ItemOccasions=1 -G ItemVids=2 -G SingleSize=1 --top cal_formal_top cal_bits_pkg.sv cal_pkg.sv cal_fifo.sv cal_ram_1r1w.sv cal_tracker.sv cal_budget_order.sv cal_budget_fetch.sv cal_budget_emit.sv cal_budget_pending.sv cal_budget.sv cal_formal_node.sv cal_formal_cce.sv cal_formal_harness.sv cal_formal_top.sv
+wide: read_slang -DFORMAL -G MaxNCce=16 -G MaxPlanSets=3 -G MaxSymbols=2 -G UsedSets=3 -G MaxPlans=4 --top cal_formal_top cal_bits_pkg.sv cal_pkg.sv cal_fifo.sv cal_ram_1r1w.sv cal_tracker.sv cal_budget_order.sv cal_budget_fetch.sv cal_budget_emit.sv cal_budget_pending.sv cal_budget.sv cal_formal_node.sv cal_formal_cce.sv cal_formal_harness.sv cal_formal_top.sv
 prep -top cal_formal_top
 
 # Each task keeps its own group of assertions
@@ -88,7 +88,9 @@ cover_roll: chformal -cover -remove n:u_harness.c_drop_after_admit n:u_harness.c
 ../../rtl/lib/cal_fifo.sv
 ../../rtl/lib/cal_ram_1r1w.sv
 ../../rtl/tracker/cal_tracker.sv
-../../rtl/budget/cal_budget_setup.sv
+../../rtl/budget/cal_budget_order.sv
+../../rtl/budget/cal_budget_fetch.sv
+../../rtl/budget/cal_budget_emit.sv
 ../../rtl/budget/cal_budget_pending.sv
 ../../rtl/budget/cal_budget.sv
 cal_formal_node.sv

@@ -1,7 +1,7 @@
 // Budget and drop engine
 //
-// We run one plan at a time and, inside it, one carrier at a time. The setup block orders the
-// parts and sends their descriptors, and the tracker's set ends come back here in order, where each
+// We run one plan at a time and, inside it, one carrier at a time. The part blocks order the
+// parts and send their descriptors, and the tracker's set ends come back here in order, where each
 // one admits its part or starts the drop of the rest of the carrier. A drop stops the carrier's new
 // parts, waits for the set ends of the parts already sent, replays the trial entries to the tracker
 // as undos and rewinds the pending list. Each carrier ends with its summary, and the plan with a
@@ -55,6 +55,8 @@ module cal_budget #(
   // Cycles from an undo handshake until the tracker has written it
   localparam int unsigned TrackerDrain = 5;
   localparam int unsigned DrainW = $clog2(TrackerDrain + 1);
+  // First-symbol bitmap of a set row
+  localparam int unsigned SymbolBits = 14;
 
   typedef enum logic [2:0] {
     PlanIdle,
@@ -84,15 +86,15 @@ module cal_budget #(
   logic [SetW-1:0] parts_ended;
   logic [DrainW-1:0] drain_count;
 
-  // Setup and pending list hooks
+  // Part block and pending list hooks
   logic accept;
-  logic setup_busy;
+  logic parts_busy;
   logic set_started;
   logic [SetW-1:0] started_set;
   logic [MaxCells-1:0] plan_carriers;
   logic [SetW-1:0] part_count;
   logic [SetW-1:0] user_part_count;
-  logic setup_held;
+  logic parts_held;
   logic admit;
   logic end_write;
   logic end_space;
@@ -108,20 +110,12 @@ module cal_budget #(
   logic [MaxCells-1:0] carriers_left;
   logic [CellW-1:0] next_carrier;
 
-  always_comb begin
-    carriers_left = plan_carriers & ~carriers_done;
-    next_carrier = plan_cell;
-    if (!carriers_left[plan_cell]) begin
-      for (int carrier = MaxCells - 1; carrier >= 0; carrier--) begin
-        if (carriers_left[carrier]) begin
-          next_carrier = CellW'(carrier);
-        end
-      end
-    end
-  end
+  assign carriers_left = plan_carriers & ~carriers_done;
+  assign next_carrier = carriers_left[plan_cell] ? plan_cell
+      : CellW'(cal_bits_pkg::lowest_index(cal_bits_pkg::scan_t'(carriers_left)));
 
   // Decisions. A carrier is decided when every part it started has its set end and, without a
-  // drop, every part has started. Parts of a dropped carrier that the setup still holds are
+  // drop, every part has started. Parts of a dropped carrier still in the part buffers are
   // discarded before the next carrier starts.
   logic user_end;
   logic carrier_next;
@@ -130,11 +124,11 @@ module cal_budget #(
   assign user_end = set_end_valid && !set_end.common;
   assign admit = user_end && !drop && !set_end.overflow;
   assign carrier_next = state == CarrierPick && carriers_left != '0 && drain_count == '0
-      && !setup_held;
+      && !parts_held;
   assign carrier_decided = state == CarrierRun && parts_ended == parts_started
       && (drop || parts_started == carrier_parts);
   assign replay_start = carrier_decided && drop;
-  assign end_write = state == PlanEnd && !setup_busy && end_space;
+  assign end_write = state == PlanEnd && !parts_busy && end_space;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,8 +201,8 @@ module cal_budget #(
         drop <= 1'b0;
       end
 
-      // Cleared with the switch of run_carrier, so the setup never sees the old drop on the new
-      // carrier
+      // Cleared with the switch of run_carrier, so the part blocks never see the old drop on the
+      // new carrier
       if (carrier_next) begin
         drop <= 1'b0;
         common_overflow <= 1'b0;
@@ -279,36 +273,145 @@ module cal_budget #(
     end
   end
 
-  cal_budget_setup #(
+  // Part order, row reads and descriptors
+  logic order_busy;
+  logic fetch_busy;
+  logic emit_busy;
+  logic fetch_idle;
+  logic next_valid;
+  logic next_take;
+  logic [SetW-1:0] next_set;
+  logic [CellW-1:0] fetch_carrier;
+  logic [NumSets-1:0] run_parts;
+  logic lookup;
+  logic lookup_buffer;
+  logic lookup_class;
+  logic [DciW-1:0] lookup_size0;
+  logic [DciW-1:0] lookup_size1;
+  logic lookup_same_sizes;
+  logic lookup_has_size1;
+  logic head_ready;
+  logic head_buffer;
+  logic head_done;
+  logic [SetW-1:0] head_set;
+  logic head_common;
+  logic [CoresetW-1:0] head_coreset;
+  logic [CellW-1:0] head_carrier;
+  logic [SymbolBits-1:0] head_symbols;
+  logic [NCceW-1:0] head_n_cce;
+  logic [15:0] head_scrambling_id;
+  logic [NumLevels-1:0][MW-1:0] head_m;
+  logic [NumLevels-1:0][MW-1:0] head_m_max;
+
+  assign parts_busy = order_busy || fetch_busy || emit_busy;
+
+  cal_budget_order #(
       .Cfg(Cfg)
-  ) u_setup (
+  ) u_order (
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (accept),
-      .plan           (plan),
+      .carrier_mask   (plan.carrier_mask),
       .plan_cell      (plan_cell),
-      .plan_tag       (plan_tag),
-      .run            (state == CarrierRun),
       .run_carrier    (run_carrier),
       .stop           (drop),
       .cell_cfg       (cell_cfg),
       .set_sum        (set_sum),
-      .row_req_valid  (row_req_valid),
-      .row_req_ready  (row_req_ready),
-      .row_req        (row_req),
-      .row_rsp_valid  (row_rsp_valid),
-      .row_rsp        (row_rsp),
-      .desc_valid     (desc_valid),
-      .desc_ready     (desc_ready),
-      .desc           (desc),
-      .set_started    (set_started),
-      .started_set    (started_set),
+      .fetch_idle     (fetch_idle),
+      .next_valid     (next_valid),
+      .next_take      (next_take),
+      .next_set       (next_set),
+      .next_carrier   (fetch_carrier),
       .plan_carriers  (plan_carriers),
+      .run_parts      (run_parts),
       .part_count     (part_count),
       .user_part_count(user_part_count),
-      .held           (setup_held),
-      .busy           (setup_busy),
-      .ctx            (ctx)
+      .busy           (order_busy)
+  );
+
+  cal_budget_fetch #(
+      .Cfg       (Cfg),
+      .SymbolBits(SymbolBits)
+  ) u_fetch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (accept),
+      .plan_cell         (plan_cell),
+      .run_carrier       (run_carrier),
+      .cell_cfg          (cell_cfg),
+      .set_sum           (set_sum),
+      .fetch_idle        (fetch_idle),
+      .next_valid        (next_valid),
+      .next_take         (next_take),
+      .next_set          (next_set),
+      .next_carrier      (fetch_carrier),
+      .row_req_valid     (row_req_valid),
+      .row_req_ready     (row_req_ready),
+      .row_req           (row_req),
+      .row_rsp_valid     (row_rsp_valid),
+      .row_rsp           (row_rsp),
+      .lookup            (lookup),
+      .lookup_buffer     (lookup_buffer),
+      .lookup_class      (lookup_class),
+      .lookup_size0      (lookup_size0),
+      .lookup_size1      (lookup_size1),
+      .lookup_same_sizes (lookup_same_sizes),
+      .lookup_has_size1  (lookup_has_size1),
+      .head_ready        (head_ready),
+      .head_buffer       (head_buffer),
+      .head_done         (head_done),
+      .head_set          (head_set),
+      .head_common       (head_common),
+      .head_coreset      (head_coreset),
+      .head_carrier      (head_carrier),
+      .head_symbols      (head_symbols),
+      .head_n_cce        (head_n_cce),
+      .head_scrambling_id(head_scrambling_id),
+      .head_m            (head_m),
+      .head_m_max        (head_m_max),
+      .held              (parts_held),
+      .busy              (fetch_busy)
+  );
+
+  cal_budget_emit #(
+      .SymbolBits(SymbolBits)
+  ) u_emit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (accept),
+      .plan              (plan),
+      .plan_cell         (plan_cell),
+      .plan_tag          (plan_tag),
+      .run               (state == CarrierRun),
+      .run_carrier       (run_carrier),
+      .stop              (drop),
+      .cell_cfg          (cell_cfg),
+      .lookup            (lookup),
+      .lookup_buffer     (lookup_buffer),
+      .lookup_class      (lookup_class),
+      .lookup_size0      (lookup_size0),
+      .lookup_size1      (lookup_size1),
+      .lookup_same_sizes (lookup_same_sizes),
+      .lookup_has_size1  (lookup_has_size1),
+      .head_ready        (head_ready),
+      .head_buffer       (head_buffer),
+      .head_done         (head_done),
+      .head_set          (head_set),
+      .head_common       (head_common),
+      .head_coreset      (head_coreset),
+      .head_carrier      (head_carrier),
+      .head_symbols      (head_symbols),
+      .head_n_cce        (head_n_cce),
+      .head_scrambling_id(head_scrambling_id),
+      .head_m            (head_m),
+      .head_m_max        (head_m_max),
+      .desc_valid        (desc_valid),
+      .desc_ready        (desc_ready),
+      .desc              (desc),
+      .set_started       (set_started),
+      .started_set       (started_set),
+      .busy              (emit_busy),
+      .ctx               (ctx)
   );
 
   cal_budget_pending #(
@@ -336,7 +439,7 @@ module cal_budget #(
   );
 
   assign idle = state == PlanIdle && pending_empty && !plan_start && !plan_sum_valid
-      && drain_count == '0 && !setup_busy;
+      && drain_count == '0 && !parts_busy;
 
   // A context is never reused before the emitter frees it, so the free pulse needs no state here.
   // It may also arrive while our clock is stopped.
@@ -382,10 +485,10 @@ module cal_budget #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    entry_valid |-> state == CarrierRun && entry.tag == plan_tag && !entry.plan_end);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   set_started |-> state == CarrierRun && !drop);
+                   set_started |-> state == CarrierRun && !drop && run_parts[started_set]);
 
   // Plans start only on a drained engine, and undos only once the carrier has drained
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !setup_busy && drain_count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !parts_busy && drain_count == '0);
   assert property (@(posedge clk) disable iff (!rst_n) plan_valid && !plan_ready |=> plan_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
                    undo_valid |-> state == CarrierReplay && parts_ended == parts_started);

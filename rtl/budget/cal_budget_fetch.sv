@@ -1,8 +1,10 @@
 // Row reads, Mmax and the two part buffers
 //
-// For each part we read the scheduling cell's set row, the CORESET row and the set row of every
-// cell the scheduling cell schedules with the set enabled, for Mmax, into one of two buffers. The
-// emitter meanwhile sends the descriptors of the part in the other buffer.
+// For each part we read the scheduling cell's set row, the CORESET row and set rows of scheduled
+// cells into one of two buffers, while the emitter sends the descriptors of the part in the other.
+// The first part of a set in the plan reads the set row of every cell the scheduling cell schedules
+// with the set enabled and keeps the resulting Mmax. Later parts of the set read only their own
+// carrier's row and take Mmax from what was kept.
 module cal_budget_fetch #(
     parameter cal_pkg::cal_cfg_t Cfg        = cal_pkg::CfgFlagship,
     parameter int unsigned       SymbolBits = 14
@@ -79,6 +81,7 @@ module cal_budget_fetch #(
     logic                         common;
     logic [CoresetW-1:0]          coreset;
     logic [CellW-1:0]             carrier;
+    logic                         kept;
     logic [SymbolBits-1:0]        symbols;
     logic                         scrambling_class;
     logic [NCceW-1:0]             n_cce;
@@ -100,7 +103,13 @@ module cal_budget_fetch #(
   logic own_common;
   logic [CoresetW-1:0] own_coreset;
   logic [NumCells-1:0] readers;
+  logic [NumCells-1:0] part_readers;
+  logic fetch_kept;
   logic [CellW-1:0] lowest_reader;
+
+  // Mmax of each set of the plan, with the sets whose first part has been fetched
+  logic [NumSets-1:0] mmax_claimed;
+  logic [NumSets-1:0][NumLevels-1:0][MW-1:0] mmax_kept;
 
   set_buffer_t [NumBuffers-1:0] buffer;
 
@@ -110,14 +119,18 @@ module cal_budget_fetch #(
   assign req_load = req_free && !fetch_idle;
   assign lowest_reader = CellW'(lowest_index(scan_t'(fetch_readers)));
 
-  // Every cell the plan cell schedules with the set enabled counts towards Mmax, joined or not
+  // Every cell the plan cell schedules with the set enabled counts towards Mmax, joined or not.
+  // Once the set's Mmax is kept, a part reads only its own carrier's row.
   always_comb begin
     own_common  = set_sum[plan_cell][fetch_set].common;
     own_coreset = set_sum[plan_cell][fetch_set].coreset;
+    fetch_kept  = Cfg.CrossCarrier && mmax_claimed[fetch_set];
     for (int unsigned carrier = 0; carrier < NumCells; carrier++) begin
       readers[carrier] = Cfg.CrossCarrier && !own_common && CellW'(carrier) != plan_cell
           && cell_cfg[carrier].configured && cell_cfg[carrier].scheduled
           && cell_cfg[carrier].sched_cell == plan_cell && set_sum[carrier][fetch_set].enable;
+      part_readers[carrier] = readers[carrier]
+          && (!fetch_kept || CellW'(carrier) == buffer[fill_buffer].carrier);
     end
   end
 
@@ -180,7 +193,7 @@ module cal_budget_fetch #(
       case (fetch_state)
         FetchOwnSet: begin
           req_info.kind <= RowOwnSet;
-          fetch_readers <= readers;
+          fetch_readers <= part_readers;
         end
         FetchCoreset: begin
           row_req.row   <= RowIdxW'(own_coreset);
@@ -270,15 +283,17 @@ module cal_budget_fetch #(
   set_row_t capture_set;
   coreset_row_t capture_coreset;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Only Mmax is read from the capture's buffer
+  // Only the set, the kept flag and Mmax are read from the capture's buffer
   /* verilator lint_off UNUSEDSIGNAL */
   set_buffer_t capture_buffer;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic capture_kept;
   logic [NumLevels-1:0][MW-1:0] capture_m_max;
 
   assign capture_set = set_row_t'(capture_row);
   assign capture_coreset = coreset_row_t'(capture_row);
   assign capture_buffer = buffer[capture_info.buffer];
+  assign capture_kept = Cfg.CrossCarrier && capture_buffer.kept;
 
   always_comb begin
     for (int unsigned level = 0; level < NumLevels; level++) begin
@@ -312,14 +327,19 @@ module cal_budget_fetch #(
       buffer_busy  <= '0;
       buffer_ready <= '0;
       emit_buffer  <= 1'b0;
+      mmax_claimed <= '0;
     end else begin
       if (start) begin
         buffer_busy  <= '0;
         buffer_ready <= '0;
         emit_buffer  <= 1'b0;
+        mmax_claimed <= '0;
       end
       if (next_take) begin
         buffer_busy[fill_buffer] <= 1'b1;
+      end
+      if (req_load && fetch_state == FetchOwnSet) begin
+        mmax_claimed[fetch_set] <= 1'b1;
       end
       if (fill_done[1]) begin
         buffer_ready[fill_done_buffer[1]] <= 1'b1;
@@ -332,7 +352,10 @@ module cal_budget_fetch #(
     end
   end
 
-  // Buffer payloads, qualified by buffer_ready
+  // Buffer payloads, qualified by buffer_ready. Rows come back in request order, so the last row
+  // of a set's first part is captured, and its Mmax kept, before any row of a later part of the
+  // set. The kept values are cleared with every plan, and the store swaps a bank only while no plan
+  // runs, so they always come from the bank of the part's own rows.
   logic [NumBuffers-1:0][NumLevels-1:0][MW-1:0] buffer_m;
 
   always_ff @(posedge clk) begin
@@ -343,13 +366,15 @@ module cal_budget_fetch #(
       buffer[fill_buffer].set <= fetch_set;
       buffer[fill_buffer].common <= own_common;
       buffer[fill_buffer].coreset <= own_coreset;
+      buffer[fill_buffer].kept <= fetch_kept;
     end
     if (capture_valid) begin
       case (capture_info.kind)
         RowOwnSet: begin
           buffer[capture_info.buffer].symbols <= capture_set.symbols;
           buffer[capture_info.buffer].scrambling_class <= capture_set.scrambling_class;
-          buffer[capture_info.buffer].m_max <= capture_set.m;
+          buffer[capture_info.buffer].m_max <= capture_kept ? mmax_kept[capture_buffer.set]
+              : capture_set.m;
         end
         RowCoreset: begin
           buffer[capture_info.buffer].n_cce <= capture_coreset.n_cce;
@@ -360,13 +385,20 @@ module cal_budget_fetch #(
         end
       endcase
     end
+    if (capture_valid && capture_info.last && !capture_kept) begin
+      if (capture_info.kind == RowCarrierSet) begin
+        mmax_kept[capture_buffer.set] <= capture_m_max;
+      end else begin
+        mmax_kept[capture_buffer.set] <= capture_buffer.m_max;
+      end
+    end
     if (lookup) begin
       buffer_m[capture_info.buffer] <= capture_set.m;
     end
   end
 
   // Head of the two buffers, for the emitter
-  // The class is spent on the variant ids before the part is emitted
+  // The class and the kept flag are spent before the part is emitted
   /* verilator lint_off UNUSEDSIGNAL */
   set_buffer_t head;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -422,6 +454,11 @@ module cal_budget_fetch #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    capture_valid && capture_info.last |-> lookup
                    || capture_lookup_seen[capture_info.buffer]);
+
+  // A kept Mmax covers the carrier's own row, so the part's row never raises it
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   capture_valid && capture_info.kind == RowCarrierSet && capture_kept
+                   |-> capture_m_max == capture_buffer.m_max);
 
   // Buffers fill and drain in turn
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -351,11 +351,19 @@ its own limits.
      - 1, 1
      - No plan running, and no work at all.
 
-* For each part it reads the scheduling cell's set row, the CORESET row and the set rows of every
-  cell that the scheduling cell schedules with the set enabled (for Mmax), again for every carrier.
-  It maps (CORESET, first symbol) to an occasion id and (class, DCI size) of the part's carrier to
-  a variant id, and fills the context for the emitter. The rows of the next part are read while
-  the current part is sent.
+* ``cal_budget`` runs the plan and carrier states and holds four blocks. ``cal_budget_order``
+  works out the parts of every carrier and hands them out in order. ``cal_budget_fetch`` reads the
+  rows of a part into one of two buffers while ``cal_budget_emit`` sends the descriptors of the
+  part in the other. ``cal_budget_pending`` holds the pending list.
+* For each part it reads the scheduling cell's set row and the CORESET row. The first part of a set
+  in the plan also reads the set row of every cell that the scheduling cell schedules with the set
+  enabled, and keeps the largest M of each level as the set's Mmax. A later part of the set reads
+  only its own carrier's set row and takes the kept Mmax. With one cell scheduling seven others, a
+  user-specific set costs 9 reads on the own carrier and 3 on each scheduled carrier, 30 in all.
+  The kept values are cleared at every plan start, and the store swaps a bank only while
+  ``planning_idle`` is high, so they always come from the bank of the part's own rows.
+* It maps (CORESET, first symbol) to an occasion id and (class, DCI size) of the part's carrier to
+  a variant id, and fills the context for the emitter.
 * Pending list: ``cal_ram_1r1w`` of ``Cfg.PendingDepth`` entries with a write, an admitted and a read
   pointer. Entries of common parts are admitted as written. At a set end a fitting part is admitted
   up to the write pointer. An overflowing part stops the further parts of its carrier, waits for the

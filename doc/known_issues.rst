@@ -46,9 +46,6 @@ Performance and implementation
    * - The tracker's decision compares take a popcount of stage C flops, not flops directly.
      - Stage C adds the popcounts of its own operation and of the one in stage D and compares both
        against the room flops. The operands are registered one adder level earlier.
-   * - Every part re-reads the set rows of all scheduled cells for Mmax.
-     - Row reads grow with carriers times parts. Target 1 variant (d), one cell scheduling all
-       eight, takes 3,308 cycles.
    * - Lateness relies on the calendar's stamp counter and on one decision event per popped tick,
        in order.
      - These are checked by assertions only.

@@ -508,7 +508,7 @@ flagship build.
      - Yes
    * - Budget
      - Set order compares ×90
-     - ``cal_budget_setup.sv:146``
+     - ``cal_budget_order.sv:58``
      - 4
      - set summaries of ``plan_cell``
      - yes, loaded once a plan
@@ -516,7 +516,7 @@ flagship build.
      - Yes
    * - Budget
      - Part popcounts of the running carrier (parts, user-specific parts)
-     - ``cal_budget_setup.sv:174``
+     - ``cal_budget_order.sv:87``
      - 10
      - ``part_mask`` read by ``run_carrier``, set summaries
      - yes, registered at the carrier start
@@ -524,15 +524,15 @@ flagship build.
      - Yes
    * - Budget
      - Variant lookup compares ×32
-     - ``cal_budget_setup.sv:425``
+     - ``cal_budget_emit.sv:90``
      - 9
-     - variant map, lookup registers (``size0``, ``size1``, ``lookup_class``)
+     - variant map, lookup registers (``lookup_size0``, ``lookup_size1``, ``lookup_class``)
      - yes, the lookup registers load only for the set row of the part's carrier
      - yes
      - Yes
    * - Budget
      - Lowest-bit clears of symbols and readers
-     - ``cal_budget_setup.sv:291``, ``:650``
+     - ``cal_budget_fetch.sv:208``, ``cal_budget_emit.sv:224``
      - 14
      - part buffer (picked by ``emit_buffer``), walk registers
      - yes
@@ -698,7 +698,7 @@ more in the RTL takes a flop, a state decode or a flop pointer as its select.
        issue stage. The entries are still otherwise.
    * - Budget
      - Variant id picks (16-bit one-hot)
-     - ``cal_budget_setup.sv:433``
+     - ``cal_budget_emit.sv:98``
      - the hit vectors are registered after the lookup compares, and the pick is made from those
        flops a cycle later
      - None, complies

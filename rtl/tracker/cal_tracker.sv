@@ -90,6 +90,41 @@ module cal_tracker #(
     return count;
   endfunction
 
+  // Stage B forwarding, the same for both views. The node word comes from the youngest write in
+  // flight to its address, else from the table, and the bitmap chunk takes the bits of the
+  // candidates in stages C and D on top of the flops.
+  function automatic logic [WordW-1:0] forward_word(
+      logic from_c, logic [WordW-1:0] c_word, logic from_d, logic [WordW-1:0] d_word, logic from_e,
+      logic [WordW-1:0] e_word, logic table_valid, logic [WordW-1:0] table_word);
+    logic [WordW-1:0] word;
+    if (from_c) begin
+      word = c_word;
+    end else if (from_d) begin
+      word = d_word;
+    end else if (from_e) begin
+      word = e_word;
+    end else if (table_valid) begin
+      word = table_word;
+    end else begin
+      word = '0;
+    end
+    return word;
+  endfunction
+
+  function automatic logic [ChunkBits-1:0] forward_chunk(logic [ChunkBits-1:0] flops, logic from_c,
+                                                         logic [ChunkBits-1:0] c_bits, logic from_d,
+                                                         logic [ChunkBits-1:0] d_bits);
+    logic [ChunkBits-1:0] chunk;
+    chunk = flops;
+    if (from_c) begin
+      chunk = chunk | c_bits;
+    end
+    if (from_d) begin
+      chunk = chunk | d_bits;
+    end
+    return chunk;
+  endfunction
+
   typedef enum logic [1:0] {
     OpCand,
     OpSetEnd,
@@ -253,28 +288,25 @@ module cal_tracker #(
   logic [WordW-1:0] b_next_word;
 
   always_comb begin
-    if (b_node_from_c) begin
-      b_word_seen = c_word;
-    end else if (b_node_from_d) begin
-      b_word_seen = d_word;
-    end else if (b_node_from_e && e_wrote) begin
-      b_word_seen = e_word;
-    end else if (b_word_valid) begin
-      b_word_seen = node_rdata;
-    end else begin
-      b_word_seen = '0;
-    end
-
-    b_node_bits  = b_word_seen[b_op.lane*MaxVariants+:MaxVariants];
-    b_lane_vids  = WordW'(b_op.vids) << (b_op.lane * MaxVariants);
-
-    b_chunk_seen = bitmap[b_op.occasion][b_op.chunk];
-    if (b_map_from_c) begin
-      b_chunk_seen = b_chunk_seen | c_op.chunk_bits;
-    end
-    if (b_map_from_d) begin
-      b_chunk_seen = b_chunk_seen | d_op.chunk_bits;
-    end
+    b_word_seen = forward_word(
+      b_node_from_c,
+      c_word,
+      b_node_from_d,
+      d_word,
+      b_node_from_e && e_wrote,
+      e_word,
+      b_word_valid,
+      node_rdata
+    );
+    b_node_bits = b_word_seen[b_op.lane*MaxVariants+:MaxVariants];
+    b_lane_vids = WordW'(b_op.vids) << (b_op.lane * MaxVariants);
+    b_chunk_seen = forward_chunk(
+      bitmap[b_op.occasion][b_op.chunk],
+      b_map_from_c,
+      c_op.chunk_bits,
+      b_map_from_d,
+      d_op.chunk_bits
+    );
 
     b_next_op = b_op;
     if (b_op.kind == OpUndo) begin
@@ -375,28 +407,25 @@ module cal_tracker #(
     );
 
     always_comb begin
-      if (b_node_from_c) begin
-        b_local_seen = c_local_word;
-      end else if (b_node_from_d) begin
-        b_local_seen = d_local_word;
-      end else if (b_node_from_e && e_local_wrote) begin
-        b_local_seen = e_local_word;
-      end else if (b_local_valid) begin
-        b_local_seen = local_rdata;
-      end else begin
-        b_local_seen = '0;
-      end
-
+      b_local_seen = forward_word(
+        b_node_from_c,
+        c_local_word,
+        b_node_from_d,
+        d_local_word,
+        b_node_from_e && e_local_wrote,
+        e_local_word,
+        b_local_valid,
+        local_rdata
+      );
       b_local_node_bits = b_local_seen[b_op.lane*MaxVariants+:MaxVariants];
       b_local_next_word = b_local_seen | b_lane_vids;
-
-      b_local_chunk_seen = local_bitmap[b_op.occasion][b_op.chunk];
-      if (b_map_from_c) begin
-        b_local_chunk_seen = b_local_chunk_seen | c_op.local_bits;
-      end
-      if (b_map_from_d) begin
-        b_local_chunk_seen = b_local_chunk_seen | d_op.local_bits;
-      end
+      b_local_chunk_seen = forward_chunk(
+        local_bitmap[b_op.occasion][b_op.chunk],
+        b_map_from_c,
+        c_op.local_bits,
+        b_map_from_d,
+        d_op.local_bits
+      );
     end
 
     always_ff @(posedge clk or negedge rst_n) begin

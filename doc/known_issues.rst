@@ -52,11 +52,6 @@ Performance and implementation
    * - Lateness relies on the calendar's stamp counter and on one decision event per popped tick,
        in order.
      - These are checked by assertions only.
-   * - The node-table enables are gated with the reset pin.
-     - In simulation, flops below the reset synchronizer keep their random start value until the
-       first clock edge when the synchronizer starts low, and the gate keeps the node-table
-       assertions from seeing them. No test or mutant distinguishes the gate, because only a rare
-       start state (``active_mid_plan`` seed 63) reaches it.
 
 Layout
 ------

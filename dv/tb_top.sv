@@ -417,13 +417,17 @@ module tb_top;
                      res_tready));
   endfunction
 
-  // Reset, asserted at a random point inside a cycle and released likewise
+  // Reset, asserted at a random point inside a cycle and released likewise. The power-on reset
+  // falls between 0.1 ns and the first clock edge, and test mode is dropped 50 ps after it, once
+  // the synchronizer's own flops are cleared.
   task automatic reset_dut(input int unsigned hold_cycles = 6, input bit before_first_edge = 1'b0);
-    #(real'($urandom % (before_first_edge ? 1100 : 2353)) / 1000.0);
+    if (before_first_edge) #(0.1 + real'($urandom % 1000) / 1000.0);
+    else #(real'($urandom % 2353) / 1000.0);
     rst_n = 1'b0;
     reset_seen = 1'b1;
     model.reset();
     note($sformatf("reset asserted at %0t", $realtime));
+    if (before_first_edge) #0.05 test_mode = 1'b0;
     repeat (hold_cycles) @(posedge clk);
     #(real'($urandom % 2353) / 1000.0);
     rst_n = 1'b1;
@@ -442,9 +446,11 @@ module tb_top;
   initial begin
     longint unsigned watchdog_arg;
 
-    // Reset starts released, so that its first assertion is an edge every process sees
+    // Reset starts released and test mode passes the pin around the synchronizer, so that the
+    // first assertion is an edge at every flop. The synchronizer's output can start low, and the
+    // flops below it would then keep their random start values until the first clock edge.
     rst_n = 1'b1;
-    test_mode = 1'b0;
+    test_mode = 1'b1;
     cycle = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_one_cell";
     trace = $test$plusargs("TRACE");

@@ -84,14 +84,16 @@ module tb_reset;
   initial begin
     string names;
 
-    // Quiet bus and streams, reset held
-    rst_n = 1'b0;
+    // Quiet bus and streams. Reset starts released and falls before the first clock edge, so that
+    // its assertion is an edge, and every flop and memory word still starts unknown.
+    rst_n = 1'b1;
     test_mode = 1'b0;
     {paddr, psel, penable, pwrite, pwdata, pstrb, pprot} = '0;
     {tick_valid, tick_cell, tick_frame, tick_slot, tick_numerology} = '0;
     job_tready = '0;
     ce_tready = 1'b0;
     {res_tvalid, res_tdata} = '0;
+    #0.5 rst_n = 1'b0;
 
     repeat (ResetCycles) @(posedge clk);
     #0.5 rst_n = 1'b1;

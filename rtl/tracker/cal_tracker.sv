@@ -359,18 +359,15 @@ module cal_tracker #(
   assign map_clear = d_undo;
   assign over_limit = cand_room[CandRoomW-1] || cce_room[CceRoomW-1];
 
-  // Reset gates the table ports as well as clearing the stage flops. A reset that is low from
-  // power-up gives no falling edge, so in simulation the flops keep their start values until the
-  // first clock edge, and the RAM would see whatever enable and address they hold.
   cal_ram_1r1w #(
       .Depth(NodeWords),
       .Width(WordW)
   ) u_nodes (
       .clk         (clk),
-      .read_enable (a_node_op && rst_n),
+      .read_enable (a_node_op),
       .read_addr   (a_op.addr),
       .rdata       (node_rdata),
-      .write_enable(node_write && rst_n),
+      .write_enable(node_write),
       .write_addr  (d_op.addr),
       .wdata       (d_word)
   );
@@ -398,10 +395,10 @@ module cal_tracker #(
         .Width(WordW)
     ) u_local_nodes (
         .clk         (clk),
-        .read_enable (a_cand_op && rst_n),
+        .read_enable (a_cand_op),
         .read_addr   (a_op.addr),
         .rdata       (local_rdata),
-        .write_enable(local_node_write && rst_n),
+        .write_enable(local_node_write),
         .write_addr  (d_op.addr),
         .wdata       (d_local_word)
     );

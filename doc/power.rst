@@ -444,7 +444,7 @@ flagship build.
      - Yes
    * - Tracker
      - Node address and CCE chunk mask ×2 (candidate, undo)
-     - ``cal_tracker.sv:178``
+     - ``cal_tracker.sv:213``
      - 10, 16
      - hash output queue head, ``undo`` register
      - yes, change only with a new operation
@@ -452,7 +452,7 @@ flagship build.
      - Yes
    * - Tracker
      - Hazard compares, node address ×3 and chunk ×2
-     - ``cal_tracker.sv:235``
+     - ``cal_tracker.sv:270``
      - 10
      - stage registers
      - yes
@@ -460,7 +460,7 @@ flagship build.
      - Yes
    * - Tracker
      - Popcounts of the variants and CCEs new to the carrier
-     - ``cal_tracker.sv:300``
+     - ``cal_tracker.sv:332``
      - 16
      - stage C register
      - yes
@@ -468,7 +468,7 @@ flagship build.
      - Yes
    * - Tracker
      - Limit compares in stage C, against the rooms alone and after the stage D counts ×2
-     - ``cal_tracker.sv:304``
+     - ``cal_tracker.sv:336``
      - 17, 13
      - rooms, stage C popcounts, stage D counts (their six-bit sum for the second pair)
      - yes, stage C loads only with an operation
@@ -476,7 +476,7 @@ flagship build.
      - Yes (both answers are registered into stage D, see the next table)
    * - Tracker
      - Totals and rooms, add on accept
-     - ``cal_tracker.sv:537``
+     - ``cal_tracker.sv:566``
      - 12 to 17
      - totals, rooms, stage D counts
      - yes
@@ -686,7 +686,7 @@ more in the RTL takes a flop, a state decode or a flop pointer as its select.
    * - Tracker
      - Decision loads: totals and rooms (58 bits), bitmap chunks of both views, node writes, entry
        register
-     - ``cal_tracker.sv:322``
+     - ``cal_tracker.sv:354``
      - ``d_accept`` comes from the two registered stage C answers, picked by ``e_accept`` (the
        registered accept of the candidate ahead), and from ``squash``, all flops
      - None, complies
@@ -733,10 +733,10 @@ in an idle unit even while its clock runs.
      - ``client_valid`` or an internal grant (``cal_store_table.sv:166``)
      - start-up clear, or an internal write grant
    * - Node table, global view
-     - an operation in stage A that is not a set end (``cal_tracker.sv:335``)
+     - an operation in stage A that is not a set end (``cal_tracker.sv:367``)
      - ``node_write``, an accepted candidate with variants new to the plan, or an undo
    * - Node table, carrier-local view (flagship)
-     - a candidate in stage A (``cal_tracker.sv:366``)
+     - a candidate in stage A (``cal_tracker.sv:398``)
      - ``local_node_write``, an accepted candidate with variants new to the carrier
    * - Pending list
      - a replay or a pending read that has credit (``cal_budget_pending.sv:76``)

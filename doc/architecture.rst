@@ -272,6 +272,10 @@ node table and valid flops are then left out, and the counts are taken from the 
   candidate against the rooms as they are and as they will be if the candidate in stage D is
   accepted, and registers both answers. Stage D picks one with the registered accept of the
   candidate ahead of it.
+* Once in, an operation never stalls, so stage B sees every write still in flight. The node word
+  comes from the youngest write to the same word (stage C, then D, then the write of the cycle
+  before), else from the table, and the bitmap chunk adds the bits of candidates in stages C and D
+  to the flops. Both views share this forwarding (``forward_word`` and ``forward_chunk``).
 
 Budget engine
 ~~~~~~~~~~~~~

@@ -105,6 +105,12 @@ Verification
        the depths and the rest of what is left out.
    * - The carrier-local view is checked only through the carrier totals.
      - Neither the unit testbench nor the proof compares it bit by bit.
+   * - The random simulation of the formal properties holds reset low from time zero.
+     - A reset that is low from the start gives no falling edge, so its flops keep their random
+       start values until the first clock edge, and the tracker's node tables can take one write of
+       random data there. At its sizes every table address is in range and the written words stay
+       behind their cleared valid flops, so no check sees them. The top-level and gate-level
+       testbenches start with reset released and assert it before the first clock edge.
    * - ``LAST_PLAN`` and ``LAST_PLAN_SLOT`` are compared only once a plan is known to be decided and
        the bus is free between slots.
      - In the flagship random shards that was 44,297 of about 64,000 carrier outcomes, and 6,145 of

@@ -1,8 +1,8 @@
 Known issues
 ============
 
-Each line is an open point with its reason. No test fails at present, so ``dv/known_failures.list``
-is empty.
+Each line is an open point with its reason. The one failing test, ``reduced reset_traffic 202``,
+is listed in ``dv/known_failures.list`` and under Verification.
 
 Features and rules
 ------------------
@@ -105,6 +105,10 @@ Verification
        the depths and the rest of what is left out.
    * - The carrier-local view is checked only through the carrier totals.
      - Neither the unit testbench nor the proof compares it bit by bit.
+   * - ``reset_traffic`` in the reduced build with seed 202 ends at its watchdog.
+     - Its results case runs slots until a job is outstanding, with no bound. The limits drawn for
+       this seed make almost every plan roll back (49,635 of 49,712) and leave no job outstanding,
+       so the case never ends. The model reports no mismatch.
    * - The random simulation of the formal properties holds reset low from time zero.
      - A reset that is low from the start gives no falling edge, so its flops keep their random
        start values until the first clock edge, and the tracker's node tables can take one write of

@@ -1,8 +1,8 @@
 Known issues
 ============
 
-Each line is an open point with its reason. No test fails at present, so ``dv/known_failures.list``
-is empty.
+Each line is an open point with its reason. The one failing test, ``reduced reset_traffic 202``,
+is listed in ``dv/known_failures.list`` and under Verification.
 
 Features and rules
 ------------------
@@ -49,11 +49,6 @@ Performance and implementation
    * - Lateness relies on the calendar's stamp counter and on one decision event per popped tick,
        in order.
      - These are checked by assertions only.
-   * - The node-table enables are gated with the reset pin.
-     - In simulation, flops below the reset synchronizer keep their random start value until the
-       first clock edge when the synchronizer starts low, and the gate keeps the node-table
-       assertions from seeing them. No test or mutant distinguishes the gate, because only a rare
-       start state (``active_mid_plan`` seed 63) reaches it.
 
 Layout
 ------
@@ -107,6 +102,16 @@ Verification
        the depths and the rest of what is left out.
    * - The carrier-local view is checked only through the carrier totals.
      - Neither the unit testbench nor the proof compares it bit by bit.
+   * - ``reset_traffic`` in the reduced build with seed 202 ends at its watchdog.
+     - Its results case runs slots until a job is outstanding, with no bound. The limits drawn for
+       this seed make almost every plan roll back (49,635 of 49,712) and leave no job outstanding,
+       so the case never ends. The model reports no mismatch.
+   * - The random simulation of the formal properties holds reset low from time zero.
+     - A reset that is low from the start gives no falling edge, so its flops keep their random
+       start values until the first clock edge, and the tracker's node tables can take one write of
+       random data there. At its sizes every table address is in range and the written words stay
+       behind their cleared valid flops, so no check sees them. The top-level and gate-level
+       testbenches start with reset released and assert it before the first clock edge.
    * - ``LAST_PLAN`` and ``LAST_PLAN_SLOT`` are compared only once a plan is known to be decided and
        the bus is free between slots.
      - In the flagship random shards that was 44,297 of about 64,000 carrier outcomes, and 6,145 of

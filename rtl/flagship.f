@@ -17,7 +17,6 @@ rtl/calendar/cal_tick_queue.sv
 rtl/calendar/cal_occasion_eval.sv
 rtl/calendar/cal_plan_issue.sv
 rtl/calendar/cal_calendar.sv
-rtl/hash/cal_serial_divider.sv
 rtl/hash/cal_level_setup.sv
 rtl/hash/cal_cand_setup.sv
 rtl/hash/cal_cand_stream.sv

@@ -5,7 +5,6 @@ rtl/lib/cal_fifo.sv
 rtl/lib/cal_ram_1p.sv
 rtl/lib/cal_ram_1r1w.sv
 rtl/lib/cal_clock_gate.sv
-rtl/hash/cal_serial_divider.sv
 rtl/hash/cal_level_setup.sv
 rtl/hash/cal_cand_setup.sv
 rtl/hash/cal_cand_stream.sv

@@ -158,17 +158,13 @@ module tb_hash;
   longint unsigned desc_changes;
   longint unsigned desc_change_gaps;
 
-  // Output items of each descriptor, for the set-up bound
-  int unsigned     item_count[int unsigned];
-  int unsigned     item_cands[int unsigned];
-  longint unsigned item_first[int unsigned];
-  longint unsigned item_last[int unsigned];
-  bit              desc_common[int unsigned];
+  // Cycle of every output item, candidate or set-end marker
+  typedef struct {
+    longint unsigned cycle;
+    bit              cand;
+  } item_seen_t;
 
-  // Cycles from the stream's take of one descriptor to the set-up result of the next, when no
-  // division can be skipped
-  localparam int unsigned SetupUser = 11;
-  localparam int unsigned SetupCommon = 7;
+  item_seen_t      item_log[$];
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -339,11 +335,13 @@ module tb_hash;
         rec.desc = desc;
         rec.plan = desc_plan;
         rec.serial = desc_serial++;
-        desc_common[rec.serial] = desc.common;
         desc_queue.push_back(rec);
+        // One pulse per descriptor with at least one empty level
         for (int unsigned level = 0; level < NumLevels; level++)
-          if (desc.m[level] != 0 && desc.n_cce < (1 << level))
+          if (desc.m[level] != 0 && desc.n_cce < (1 << level)) begin
             level_empty_expected[desc.cell_index]++;
+            break;
+          end
         last_progress = cycle;
       end
       while (desc_queue.size() != 0 && expandable(desc_queue[0].desc))
@@ -364,14 +362,7 @@ module tb_hash;
                           cand_text(cand), cand_text(want.cand)));
           plans[want.plan].items_left--;
           update_done(want.plan);
-          if (!item_count.exists(want.serial)) begin
-            item_count[want.serial] = 0;
-            item_cands[want.serial] = 0;
-            item_first[want.serial] = cycle;
-          end
-          item_count[want.serial]++;
-          if (!want.cand.set_end) item_cands[want.serial]++;
-          item_last[want.serial] = cycle;
+          item_log.push_back('{cycle: cycle, cand: !want.cand.set_end});
           if (!want.cand.set_end) begin
             if (last_cand_valid && ready_percent >= 100) begin
               if (last_cand_serial != want.serial) begin
@@ -980,75 +971,61 @@ module tb_hash;
   endtask
 
   // Candidates per cycle with the Y values of a batch of four plans ready before their
-  // descriptors, measured against the set-up bound. The stream takes descriptor i at the latest
-  // max(items of i-1, set-up of i) cycles after descriptor i-1, where a descriptor without items
-  // counts 0, so the idle cycles between two descriptors with items are bounded by the sum of
-  // those steps less the items of the first.
+  // descriptors, the descriptors sent back to back and cand_ready held high. Every cycle from the
+  // first candidate of the batch to its last must carry a candidate or a set-end marker.
   longint unsigned rate_cands;
+  longint unsigned rate_items;
   longint unsigned rate_cycles;
-  longint unsigned rate_bound_cycles;
+  longint unsigned rate_idle;
   int unsigned     rate_descs;
-  int unsigned     rate_stalled;
 
   task automatic run_batch(input int unsigned first);
     int unsigned first_serial = desc_serial;
-    bit have_previous = 1'b0;
-    int unsigned previous = 0;
-    int unsigned previous_items = 0;
-    longint unsigned steps = 0;
-    longint unsigned batch_first = 0;
-    longint unsigned batch_last = 0;
-    int unsigned setup;
-    int unsigned items;
-    longint unsigned gap;
-    longint unsigned allowed;
+    bit seen = 1'b0;
+    longint unsigned first_cand = 0;
+    longint unsigned last_cand = 0;
+    longint unsigned cands = 0;
+    longint unsigned items = 0;
+    longint unsigned span;
+    item_log.delete();
     y_thread(first, reset_count);
     while (!y_idle) @(negedge clk);
     desc_thread(first, reset_count);
     for (int unsigned k = first; k < plans.size(); k++)
       while (!plans[k].done && !finished) @(negedge clk);
 
-    for (int unsigned serial = first_serial; serial < desc_serial; serial++) begin
-      setup = desc_common[serial] ? SetupCommon : SetupUser;
-      items = item_count.exists(serial) ? item_count[serial] : 0;
-      if (serial != first_serial) steps += (previous_items > setup) ? previous_items : setup;
-      previous_items = items;
-      if (items == 0) continue;
-      check(item_last[serial] - item_first[serial] + 1 == items,
-            $sformatf("descriptor %0d: %0d items over %0d cycles", serial, items,
-                      item_last[serial] - item_first[serial] + 1));
-      rate_cands += item_cands[serial];
-      rate_descs++;
-      if (!have_previous) begin
-        batch_first = item_first[serial];
-        rate_bound_cycles += items;
-      end else begin
-        gap = item_first[serial] - item_last[previous] - 1;
-        allowed = steps - item_count[previous];
-        if (gap != 0) rate_stalled++;
-        check(gap <= allowed, $sformatf(
-              "descriptor %0d, %0d after descriptor %0d of %0d items: %0d idle cycles, %0d allowed",
-              serial, serial - previous, previous, item_count[previous], gap, allowed));
-        rate_bound_cycles += allowed + items;
-      end
-      batch_last = item_last[serial];
-      have_previous = 1'b1;
-      previous = serial;
-      steps = 0;
+    foreach (item_log[i]) begin
+      if (!item_log[i].cand) continue;
+      if (!seen) first_cand = item_log[i].cycle;
+      last_cand = item_log[i].cycle;
+      seen = 1'b1;
     end
-    if (have_previous) rate_cycles += batch_last - batch_first + 1;
+    foreach (item_log[i]) begin
+      if (item_log[i].cycle < first_cand || item_log[i].cycle > last_cand) continue;
+      items++;
+      if (item_log[i].cand) cands++;
+    end
+    check(seen, "no candidate in the batch");
+    if (!seen) return;
+    span = last_cand - first_cand + 1;
+    check(span == items, $sformatf(
+          "batch of descriptors %0d to %0d: %0d idle cycles between cycles %0d and %0d",
+          first_serial, desc_serial - 1, span - items, first_cand, last_cand));
+    rate_cands += cands;
+    rate_items += items;
+    rate_cycles += span;
+    rate_idle += span - items;
+    rate_descs += desc_serial - first_serial;
   endtask
 
   function automatic void report_rate(string what);
-    real measured = real'(rate_cands) / real'(rate_cycles);
-    real bound = real'(rate_cands) / real'(rate_bound_cycles);
-    $display("%s: %0d candidates of %0d descriptors in %0d cycles, %0.3f per cycle", what,
-             rate_cands, rate_descs, rate_cycles, measured);
-    $display("%s: set-up bound %0d cycles, %0.3f per cycle; %0d descriptors started after a stall",
-             what, rate_bound_cycles, bound, rate_stalled);
-    check(rate_cands > 0 && rate_cycles <= rate_bound_cycles,
-          $sformatf("%s: %0d cycles, the set-up bound allows %0d", what, rate_cycles,
-                    rate_bound_cycles));
+    $display("%s: %0d candidates and %0d set-end markers of %0d descriptors in %0d cycles", what,
+             rate_cands, rate_items - rate_cands, rate_descs, rate_cycles);
+    $display("%s: %0.3f candidates and %0.3f items per cycle, %0d idle cycles", what,
+             real'(rate_cands) / real'(rate_cycles), real'(rate_items) / real'(rate_cycles),
+             rate_idle);
+    check(rate_cands > 0 && rate_idle == 0,
+          $sformatf("%s: %0d idle cycles inside the batches", what, rate_idle));
   endfunction
 
   // Small descriptors, each with its own random N and Mmax, so divisions are hardly ever skipped
@@ -1099,6 +1076,46 @@ module tb_hash;
     settle();
   endtask
 
+  // Descriptors of one candidate each, with their own N, Mmax, level, CORESET and n_CI, several
+  // per set so that set-end markers are a small share of the items
+  task automatic test_throughput_single();
+    hash_plan plan;
+    desc_t set_descs[$];
+    desc_t d;
+    int unsigned level;
+    int unsigned parts;
+    int unsigned first;
+    for (int unsigned c = 0; c < Cells; c++) random_cell(c);
+    ready_percent = 100;
+    y_gap_percent = 0;
+    desc_gap_percent = 0;
+    for (int unsigned batch = 0; batch < 10; batch++) begin
+      first = plans.size();
+      for (int unsigned k = 0; k < NumContexts; k++) begin
+        advance_time(k);
+        plan = new_plan(k);
+        for (int unsigned set = 0; set < 10; set++) begin
+          set_descs.delete();
+          parts = 2 + $urandom % 7;
+          for (int unsigned part = 0; part < parts; part++) begin
+            d = random_desc(plan, set, set < 2);
+            d.n_cce = NCceW'(1 + $urandom % 256);
+            level = $urandom % NumLevels;
+            while ((d.n_cce >> level) == 0) level--;
+            d.m = '0;
+            d.m[level] = MW'(1);
+            for (int unsigned l = 0; l < NumLevels; l++) d.m_max[l] = MW'(1 + $urandom % 8);
+            set_descs.push_back(d);
+          end
+          add_set(plan, set_descs);
+        end
+      end
+      run_batch(first);
+    end
+    report_rate("throughput_single");
+    settle();
+  endtask
+
   // The target 1 mix: eight cells of ten sets on three CORESETs, five levels of eight
   // candidates, two common sets first
   task automatic test_throughput_target1();
@@ -1130,7 +1147,6 @@ module tb_hash;
       run_batch(first);
     end
     report_rate("throughput_target1");
-    check(rate_stalled == 0, $sformatf("%0d stalls in the target 1 mix", rate_stalled));
     settle();
   endtask
 
@@ -1205,6 +1221,7 @@ module tb_hash;
       "desc_waits_y": test_desc_waits_y();
       "throughput": test_throughput();
       "throughput_small": test_throughput_small();
+      "throughput_single": test_throughput_single();
       "throughput_target1": test_throughput_target1();
       "random": test_random(400, 1'b0);
       "reset_traffic": test_random(300, 1'b1);

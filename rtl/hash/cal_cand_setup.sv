@@ -1,18 +1,22 @@
-// Descriptor set-up: the constants of all five levels, worked out in parallel
+// Descriptor set-up: the constants of all five levels, one descriptor a cycle
 //
-// We take the descriptor at the head of the queue into a capture register once its Y is valid,
-// so the queue and Y table reads end in flops. The lanes check its shape and operands in the
-// next cycle. When the stream takes the previous result we launch it, and one cycle later the
-// five lanes, one per level, start from the capture register. A lane reduces (Y + n_ci) mod K in
-// 9 steps and divides K by Mmax in 5, both two bits a cycle, and skips a division whose operands
-// match its last ones. The result waits in the lanes until the stream takes it, while the next
-// descriptor waits in the capture register.
+// The head of the queue is captured with its Y once the Y is valid, and the next stage adds
+// n_ci to form the dividend. The dividend then passes one bit a stage through the five level
+// lanes, which reduce it mod K and divide K by Mmax, so a new descriptor can enter every cycle.
+// All stages move together and hold while the stream has not taken the last one. Descriptors
+// without items are dropped at the port, where the level-empty pulse is also made.
 module cal_cand_setup #(
     parameter type desc_t = cal_pkg::desc_t,
     parameter type cand_t = cal_pkg::cand_t
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
+    input  logic                                                desc_taken,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the shape fields and the cell are read at the port
+    input  desc_t                                               desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                                desc_has_items,
     input  logic                                                head_valid,
     output logic                                                head_pop,
     input  desc_t                                               head,
@@ -33,31 +37,45 @@ module cal_cand_setup #(
   import cal_pkg::*;
   import cal_hash_pkg::*;
 
-  // The start has a cycle of its own, so the stream's take reaches only a few flops and the
-  // wide lane loads hang on a state flop
-  typedef enum logic [1:0] {
-    SetupIdle,
-    SetupStart,
-    SetupRun
-  } setup_state_e;
+  localparam int unsigned Steps = SetupSteps;
 
-  setup_state_e                 state_q;
-  logic                         y_ready;
-  logic                         free;
-  logic                         capture;
-  logic                         check;
-  logic                         launch;
-  logic                         start;
-  logic         [    HashW-1:0] y;
-  logic         [  OffsetW-1:0] offset;
-  logic         [NumLevels-1:0] lane_active;
-  logic         [NumLevels-1:0] lane_empty;
-  logic         [NumLevels-1:0] lane_busy;
-  logic         [NumLevels-1:0] empty_q;
-  logic                         lanes_busy;
+  // Port checks
+  logic [NumLevels-1:0] port_active;
+  logic [NumLevels-1:0] port_empty;
+  logic                 empty_pulse_q;
+  logic [    CellW-1:0] empty_cell_q;
+
+  for (genvar level = 0; level < NumLevels; level++) begin : g_port
+    logic positions;
+
+    assign positions = (desc.n_cce >> level) != '0;
+    assign port_active[level] = (desc.m[level] != '0) && positions;
+    assign port_empty[level] = (desc.m[level] != '0) && !positions;
+  end
+
+  assign desc_has_items = desc.set_last || (port_active != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      empty_pulse_q <= 1'b0;
+    end else begin
+      empty_pulse_q <= desc_taken && (port_empty != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_taken) begin
+      empty_cell_q <= desc.cell_index;
+    end
+  end
+
+  assign level_empty_valid = empty_pulse_q;
+  assign level_empty_cell  = empty_cell_q;
 
   // Head of the queue
-  logic                         y_valid;
+  logic [HashW-1:0] y;
+  logic             y_valid;
+  logic             y_ready;
 
   always_comb begin
     y = '0;
@@ -72,35 +90,39 @@ module cal_cand_setup #(
 
   assign y_ready = head.common || y_valid;
 
-  // Capture register
+  // Stage moves. A stage loads only when the one before it holds a descriptor, so the
+  // subtractors of idle stages see no new operands.
+  logic             advance;
+  logic             capture;
   logic             cap_valid_q;
-  logic             cap_checked_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  desc_t            cap_q;  // the CORESET is read only at the head
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [HashW-1:0] cap_y_q;
+  logic [  Steps:0] info_valid_q;
+  logic [Steps-1:0] step_load;
+  logic             prep_load;
 
-  assign free = (state_q == SetupIdle) || (setup_valid && setup_ready);
-  assign start = (state_q == SetupStart);
-  assign check = cap_valid_q && !cap_checked_q;
-  assign launch = cap_valid_q && cap_checked_q && free;
-  assign capture = head_valid && y_ready && (!cap_valid_q || start);
-  assign head_pop = capture;
+  assign advance   = !info_valid_q[Steps] || setup_ready;
+  assign capture   = advance && head_valid && y_ready;
+  assign head_pop  = capture;
+  assign prep_load = advance && cap_valid_q;
+
+  for (genvar s = 0; s < Steps; s++) begin : g_load
+    assign step_load[s] = advance && info_valid_q[s];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cap_valid_q   <= 1'b0;
-      cap_checked_q <= 1'b0;
-    end else if (capture) begin
-      cap_valid_q   <= 1'b1;
-      cap_checked_q <= 1'b0;
-    end else if (start) begin
-      cap_valid_q   <= 1'b0;
-      cap_checked_q <= 1'b0;
-    end else if (check) begin
-      cap_checked_q <= 1'b1;
+      cap_valid_q  <= 1'b0;
+      info_valid_q <= '0;
+    end else if (advance) begin
+      cap_valid_q  <= capture;
+      info_valid_q <= {info_valid_q[Steps-1:0], cap_valid_q};
     end
   end
+
+  // Capture
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t             cap_q;  // the CORESET and cell are read only at the head and the port
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [HashW-1:0] cap_y_q;
 
   always_ff @(posedge clk) begin
     if (capture) begin
@@ -109,80 +131,111 @@ module cal_cand_setup #(
     end
   end
 
-  assign offset = OffsetW'(cap_y_q) + OffsetW'(cap_q.n_ci);
+  // Dividend and level shapes
+  setup_info_t prep_info;
 
-  // One lane per level
+  always_comb begin
+    prep_info.tag = cap_q.tag;
+    prep_info.carrier = cap_q.carrier;
+    prep_info.set = cap_q.set;
+    prep_info.common = cap_q.common;
+    prep_info.occasion = cap_q.occasion;
+    prep_info.vids = cap_q.vids;
+    prep_info.set_last = cap_q.set_last;
+    prep_info.n_cce = cap_q.n_cce;
+    prep_info.m_max = cap_q.m_max;
+    for (int level = 0; level < NumLevels; level++) begin
+      prep_info.active[level] = (cap_q.m[level] != '0) && ((cap_q.n_cce >> level) != '0);
+      prep_info.last_m[level] = cap_q.m[level] - 1'b1;
+    end
+  end
+
+  setup_info_t [    Steps:0]              info_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Stage s keeps only the dividend bits below the ones already used, zero-extended here
+  logic        [    Steps:0][OffsetW-1:0] rest;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [  Steps-1:0]              offset_bit;
+  logic        [OffsetW-1:0]              offset_q;
+
+  always_ff @(posedge clk) begin
+    if (prep_load) begin
+      info_q[0] <= prep_info;
+      offset_q  <= OffsetW'(cap_y_q) + OffsetW'(cap_q.n_ci);
+    end
+  end
+
+  assign rest[0] = offset_q;
+
+  for (genvar s = 0; s < Steps; s++) begin : g_step
+    assign offset_bit[s] = rest[s][OffsetW-1-s];
+
+    always_ff @(posedge clk) begin
+      if (step_load[s]) begin
+        info_q[s+1] <= info_q[s];
+      end
+    end
+
+    if (s < Steps - 1) begin : g_rest
+      logic [OffsetW-2-s:0] rest_q;
+
+      always_ff @(posedge clk) begin
+        if (step_load[s]) begin
+          rest_q <= rest[s][OffsetW-2-s:0];
+        end
+      end
+
+      assign rest[s+1] = OffsetW'(rest_q);
+    end else begin : g_end
+      assign rest[s+1] = '0;
+    end
+  end
+
+  // Level lanes
+  logic [Steps:0][NumLevels-1:0][MW-1:0] stage_m_max;
+  logic [Steps:0][    NCceW-1:0]         stage_n_cce;
+
+  for (genvar s = 0; s <= Steps; s++) begin : g_fields
+    assign stage_m_max[s] = info_q[s].m_max;
+    assign stage_n_cce[s] = info_q[s].n_cce;
+  end
+
   for (genvar level = 0; level < NumLevels; level++) begin : g_lane
+    logic [Steps:0][MW-1:0] lane_m_max;
+
+    for (genvar s = 0; s <= Steps; s++) begin : g_m_max
+      assign lane_m_max[s] = stage_m_max[s][level];
+    end
+
     cal_level_setup #(
         .Level(level)
     ) u_lane (
         .clk        (clk),
-        .rst_n      (rst_n),
-        .check      (check),
-        .start      (start),
-        .n_cce      (cap_q.n_cce),
-        .m          (cap_q.m[level]),
-        .m_max      (cap_q.m_max[level]),
-        .common     (cap_q.common),
-        .offset     (offset),
-        .active     (lane_active[level]),
-        .empty      (lane_empty[level]),
-        .busy       (lane_busy[level]),
+        .load       (step_load),
+        .offset_bit (offset_bit),
+        .n_cce      (stage_n_cce),
+        .m_max      (lane_m_max),
+        .last_m     (info_q[Steps].last_m[level]),
         .level_const(setup_const[level])
     );
   end
 
-  assign lanes_busy = |lane_busy;
-
-  // Set-up state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= SetupIdle;
-      empty_q <= '0;
-    end else begin
-      if (launch) begin
-        state_q <= SetupStart;
-      end else if (start) begin
-        state_q <= SetupRun;
-        empty_q <= lane_empty;
-      end else begin
-        if (setup_valid && setup_ready) begin
-          state_q <= SetupIdle;
-        end
-        if (level_empty_valid) begin
-          empty_q <= empty_q & ~lowest_level(empty_q);
-        end
-      end
-    end
+  // Result of the last stage
+  always_comb begin
+    setup_cand = '0;
+    setup_cand.tag = info_q[Steps].tag;
+    setup_cand.carrier = info_q[Steps].carrier;
+    setup_cand.set = info_q[Steps].set;
+    setup_cand.common = info_q[Steps].common;
+    setup_cand.occasion = info_q[Steps].occasion;
+    setup_cand.vids = info_q[Steps].vids;
   end
 
-  // Descriptor fields that the stream and the level-empty pulses need
-  logic [CellW-1:0] cell_q;
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      setup_cand.set_end  <= 1'b0;
-      setup_cand.tag      <= cap_q.tag;
-      setup_cand.carrier  <= cap_q.carrier;
-      setup_cand.set      <= cap_q.set;
-      setup_cand.common   <= cap_q.common;
-      setup_cand.occasion <= cap_q.occasion;
-      setup_cand.level    <= '0;
-      setup_cand.start    <= '0;
-      setup_cand.vids     <= cap_q.vids;
-      setup_set_last      <= cap_q.set_last;
-      setup_n_cce         <= cap_q.n_cce;
-      setup_levels        <= lane_active;
-      cell_q              <= cap_q.cell_index;
-    end
-  end
-
-  // One level-empty pulse per empty level, sent while the lanes run
-  assign level_empty_valid = (state_q == SetupRun) && (empty_q != '0);
-  assign level_empty_cell = cell_q;
-
-  assign setup_valid = (state_q == SetupRun) && !lanes_busy && (empty_q == '0);
-  assign idle = (state_q == SetupIdle) && !cap_valid_q;
+  assign setup_valid = info_valid_q[Steps];
+  assign setup_set_last = info_q[Steps].set_last;
+  assign setup_n_cce = info_q[Steps].n_cce;
+  assign setup_levels = info_q[Steps].active;
+  assign idle = !cap_valid_q && (info_valid_q == '0) && !empty_pulse_q;
 
 `ifndef SYNTHESIS
   // Y is never used while invalid
@@ -193,20 +246,42 @@ module cal_cand_setup #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    capture |-> head.coreset < CoresetW'(NumCoresets));
   assert property (@(posedge clk) disable iff (!rst_n)
+                   prep_load |-> prep_info.set_last || prep_info.active != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
                    setup_valid && !setup_ready |=> setup_valid && $stable(
       setup_cand
+  ) && $stable(
+      setup_const
   ));
+
+  // Every active level leaves with offset_mod < K and its floor step below L * Mmax
+  for (genvar level = 0; level < NumLevels; level++) begin : g_check
+    logic [NCceW-1:0] k;
+    logic [  SpanW:0] span;
+
+    assign k = info_q[Steps].n_cce >> level;
+    assign span = (SpanW + 1)'(info_q[Steps].m_max[level]) << level;
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     setup_valid && setup_levels[level] |->
+                     info_q[Steps].last_m[level] < info_q[Steps].m_max[level]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     setup_valid && setup_levels[level] |-> setup_const[level].offset_mod < k);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     setup_valid && setup_levels[level] |->
+                     (SpanW + 1)'(setup_const[level].remainder) < span);
+  end
 
   // Test plan cover points
   logic [NumLevels-1:0] wrapped;
 
   for (genvar level = 0; level < NumLevels; level++) begin : g_wrapped
-    assign wrapped[level] = lane_active[level]
+    assign wrapped[level] = prep_info.active[level]
         && (NCceW'(cap_q.m[level]) > (cap_q.n_cce >> level));
   end
 
   cov_wrapped_level :
-  cover property (@(posedge clk) disable iff (!rst_n) start && (wrapped != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) prep_load && (wrapped != '0));
   cov_level_empty :
   cover property (@(posedge clk) disable iff (!rst_n) level_empty_valid);
 `endif

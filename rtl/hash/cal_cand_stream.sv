@@ -100,7 +100,7 @@ module cal_cand_stream #(
 
   always_comb begin
     first_last_m = '0;
-    next_last_m = '0;
+    next_last_m  = '0;
     for (int level = 0; level < NumLevels; level++) begin
       if (first_level[level]) begin
         first_last_m = setup_const[level].last_m;
@@ -119,13 +119,7 @@ module cal_cand_stream #(
       m_index_q     <= '0;
       last_m_q      <= 1'b0;
     end else if (take) begin
-      if (setup_levels != '0) begin
-        state_q <= StreamLevels;
-      end else if (setup_set_last) begin
-        state_q <= StreamEnd;
-      end else begin
-        state_q <= StreamIdle;
-      end
+      state_q       <= (setup_levels != '0) ? StreamLevels : StreamEnd;
       level_q       <= level_index(first_level);
       levels_left_q <= setup_levels & ~first_level;
       m_index_q     <= '0;
@@ -289,6 +283,7 @@ module cal_cand_stream #(
   assign push_span = {1'b0, push_cand.start} + (CceW + 1)'(level_size(push_cand.level));
   assign push_level_mask = CceW'(level_size(push_cand.level)) - 1'b1;
 
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> setup_levels != '0 || setup_set_last);
   assert property (@(posedge clk) disable iff (!rst_n) occupancy_q <= OccupancyW'(OutDepth));
   assert property (@(posedge clk) disable iff (!rst_n) occupancy_q == '0 |-> out_empty);
   assert property (@(posedge clk) disable iff (!rst_n) p1_valid_q |-> push_ready);

@@ -1,9 +1,9 @@
 // Hash engine: Y per CORESET and one candidate start CCE a cycle
 //
 // The Y unit computes Y[tag][p] for each request of the calendar. Descriptors queue two deep,
-// and each one waits at the head until its Y is valid. Set-up works out the constants of all
-// five levels while the previous descriptor streams, and the stream then sends its candidates
-// in level and m order, followed by a set-end marker when the descriptor ends a set.
+// and each one waits at the head until its Y is valid. The set-up pipeline works out the
+// constants of all five levels for one descriptor a cycle, and the stream then sends its
+// candidates in level and m order, followed by a set-end marker when the descriptor ends a set.
 module cal_hash #(
     parameter cal_pkg::cal_cfg_t Cfg = cal_pkg::CfgFlagship,
     parameter type desc_t = cal_pkg::desc_t,
@@ -38,6 +38,9 @@ module cal_hash #(
   logic y_ready_unit;
   logic desc_valid_taken;
   logic desc_ready_fifo;
+  logic desc_taken;
+  logic desc_has_items;
+  logic desc_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,6 +54,8 @@ module cal_hash #(
   assign y_ready = y_ready_unit && running_q;
   assign desc_valid_taken = desc_valid && running_q;
   assign desc_ready = desc_ready_fifo && running_q;
+  assign desc_taken = desc_valid_taken && desc_ready_fifo;
+  assign desc_push = desc_valid_taken && desc_has_items;
 
   // Y unit
   y_table_t y_value;
@@ -70,7 +75,8 @@ module cal_hash #(
       .y_idle       (y_idle)
   );
 
-  // Descriptor queue
+  // Descriptor queue. A descriptor without candidates or set-end marker is taken but not
+  // queued, so it costs the stream no cycle.
   logic  head_valid;
   logic  head_pop;
   desc_t head;
@@ -82,7 +88,7 @@ module cal_hash #(
   ) u_desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (desc_valid_taken),
+      .in_valid (desc_push),
       .in_ready (desc_ready_fifo),
       .in_data  (desc),
       .out_valid(head_valid),
@@ -91,7 +97,7 @@ module cal_hash #(
       .empty    (desc_empty)
   );
 
-  // Level set-up
+  // Set-up pipeline
   logic                         setup_valid;
   logic                         setup_ready;
   cand_t                        setup_cand;
@@ -107,6 +113,9 @@ module cal_hash #(
   ) u_setup (
       .clk              (clk),
       .rst_n            (rst_n),
+      .desc_taken       (desc_taken),
+      .desc             (desc),
+      .desc_has_items   (desc_has_items),
       .head_valid       (head_valid),
       .head_pop         (head_pop),
       .head             (head),
@@ -148,8 +157,11 @@ module cal_hash #(
   assign idle = y_idle && desc_empty && setup_idle && stream_idle;
 
 `ifndef SYNTHESIS
-  // Set-end markers owed to set_last descriptors taken in
-  logic [3:0] set_ends_owed_q;
+  // Set-end markers owed to set_last descriptors taken in: the queue, the capture register and
+  // the set-up stages, the stream's descriptor, its two stages and its output queue
+  localparam int unsigned MaxOwed = DescDepth + 1 + SetupSteps + 1 + 1 + 2 + 4;
+
+  logic [4:0] set_ends_owed_q;
   logic       owe;
   logic       repay;
 
@@ -167,7 +179,7 @@ module cal_hash #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) repay |-> set_ends_owed_q != '0);
-  assert property (@(posedge clk) disable iff (!rst_n) set_ends_owed_q <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) set_ends_owed_q <= 5'(MaxOwed));
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> set_ends_owed_q == '0);
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> y_idle);
 

@@ -14,9 +14,27 @@ package cal_hash_pkg;
   localparam int unsigned SpanDiffW = SpanW + 1;
   localparam int unsigned OffsetW = HashW + 1;
 
+  // Set-up pipeline: one register stage per dividend bit of Y + n_ci
+  localparam int unsigned SetupSteps = OffsetW;
+
   // Y of every plan tag and CORESET
   typedef logic [NumContexts-1:0][NumCoresets-1:0][HashW-1:0] y_table_t;
   typedef logic [NumContexts-1:0][NumCoresets-1:0] y_flags_t;
+
+  // Descriptor fields carried along the set-up pipeline
+  typedef struct packed {
+    logic [TagW-1:0]              tag;
+    logic [CellW-1:0]             carrier;
+    logic [SetW-1:0]              set;
+    logic                         common;
+    logic [OccW-1:0]              occasion;
+    logic [MaxVariants-1:0]       vids;
+    logic                         set_last;
+    logic [NCceW-1:0]             n_cce;
+    logic [NumLevels-1:0]         active;
+    logic [NumLevels-1:0][MW-1:0] last_m;
+    logic [NumLevels-1:0][MW-1:0] m_max;
+  } setup_info_t;
 
   // Constants of one aggregation level, worked out before the level streams
   typedef struct packed {

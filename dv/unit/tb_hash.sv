@@ -1008,6 +1008,15 @@ module tb_hash;
     check(seen, "no candidate in the batch");
     if (!seen) return;
     span = last_cand - first_cand + 1;
+    if (span != items) begin
+      longint unsigned previous = first_cand;
+      foreach (item_log[i]) begin
+        if (item_log[i].cycle <= first_cand || item_log[i].cycle > last_cand) continue;
+        if (item_log[i].cycle != previous + 1)
+          $display("idle cycles %0d to %0d", previous + 1, item_log[i].cycle - 1);
+        previous = item_log[i].cycle;
+      end
+    end
     check(span == items, $sformatf(
           "batch of descriptors %0d to %0d: %0d idle cycles between cycles %0d and %0d",
           first_serial, desc_serial - 1, span - items, first_cand, last_cand));
@@ -1028,7 +1037,7 @@ module tb_hash;
           $sformatf("%s: %0d idle cycles inside the batches", what, rate_idle));
   endfunction
 
-  // Small descriptors, each with its own random N and Mmax, so divisions are hardly ever skipped
+  // Small descriptors, each with its own random N and Mmax, and some without items
   task automatic test_throughput_small();
     hash_plan plan;
     desc_t set_descs[$];
@@ -1065,6 +1074,16 @@ module tb_hash;
             if (m_max[2] < m[2]) m_max[2] = m[2];
             d.m = levels(m[0], m[1], m[2], m[3], m[4]);
             d.m_max = levels(m_max[0], m_max[1], m_max[2], m_max[3], m_max[4]);
+            // Now and then a part without items first, which must cost no cycle
+            if ($urandom % 8 == 0) begin
+              desc_t none = d;
+              none.m = '0;
+              if ($urandom % 2 == 0) begin
+                none.n_cce = NCceW'(4 + $urandom % 4);
+                none.m = levels(0, 0, 0, 2, 2);
+              end
+              set_descs.push_back(none);
+            end
             set_descs.push_back(d);
           end
           add_set(plan, set_descs);

@@ -90,31 +90,51 @@ module cal_cand_setup #(
 
   assign y_ready = head.common || y_valid;
 
-  // Stage moves. A stage loads only when the one before it holds a descriptor, so the
-  // subtractors of idle stages see no new operands.
-  logic             advance;
-  logic             capture;
-  logic             cap_valid_q;
-  logic [  Steps:0] info_valid_q;
-  logic [Steps-1:0] step_load;
-  logic             prep_load;
+  // Stage moves. A stage takes the descriptor of the stage before it whenever some stage at or
+  // after it is empty or the stream takes the last one, so gaps close up while the stream is
+  // busy. A stage loads only when the one before it holds a descriptor, so the subtractors of
+  // idle stages see no new operands.
+  localparam int unsigned Stages = Steps + 2;
 
-  assign advance   = !info_valid_q[Steps] || setup_ready;
-  assign capture   = advance && head_valid && y_ready;
+  logic              cap_valid_q;
+  logic [   Steps:0] info_valid_q;
+  logic [Stages-1:0] stage_valid;
+  logic [  Stages:0] stage_free;
+  logic              capture;
+  logic              prep_load;
+  logic [ Steps-1:0] step_load;
+
+  assign stage_valid = {info_valid_q, cap_valid_q};
+  assign stage_free[Stages] = setup_ready;
+
+  for (genvar i = 0; i < Stages; i++) begin : g_free
+    assign stage_free[i] = stage_free[i+1] || !stage_valid[i];
+  end
+
+  assign capture   = stage_free[0] && head_valid && y_ready;
   assign head_pop  = capture;
-  assign prep_load = advance && cap_valid_q;
+  assign prep_load = stage_free[1] && cap_valid_q;
 
   for (genvar s = 0; s < Steps; s++) begin : g_load
-    assign step_load[s] = advance && info_valid_q[s];
+    assign step_load[s] = stage_free[s+2] && info_valid_q[s];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cap_valid_q  <= 1'b0;
       info_valid_q <= '0;
-    end else if (advance) begin
-      cap_valid_q  <= capture;
-      info_valid_q <= {info_valid_q[Steps-1:0], cap_valid_q};
+    end else begin
+      if (stage_free[0]) begin
+        cap_valid_q <= head_valid && y_ready;
+      end
+      if (stage_free[1]) begin
+        info_valid_q[0] <= cap_valid_q;
+      end
+      for (int s = 0; s < Steps; s++) begin
+        if (stage_free[s+2]) begin
+          info_valid_q[s+1] <= info_valid_q[s];
+        end
+      end
     end
   end
 

@@ -40,7 +40,7 @@ module cal_hash #(
   logic desc_ready_fifo;
   logic desc_taken;
   logic desc_has_items;
-  logic desc_push;
+  logic port_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,9 +53,8 @@ module cal_hash #(
   assign y_valid_taken = y_valid && running_q;
   assign y_ready = y_ready_unit && running_q;
   assign desc_valid_taken = desc_valid && running_q;
-  assign desc_ready = desc_ready_fifo && running_q;
-  assign desc_taken = desc_valid_taken && desc_ready_fifo;
-  assign desc_push = desc_valid_taken && desc_has_items;
+  assign desc_ready = port_free && running_q;
+  assign desc_taken = desc_valid_taken && port_free;
 
   // Y unit
   y_table_t y_value;
@@ -75,8 +74,32 @@ module cal_hash #(
       .y_idle       (y_idle)
   );
 
-  // Descriptor queue. A descriptor without candidates or set-end marker is taken but not
-  // queued, so it costs the stream no cycle.
+  // Port register. A descriptor without candidates or set-end marker is dropped here, so it
+  // costs the stream no cycle, and its shape check ends in a flop instead of the queue's push.
+  logic  port_valid_q;
+  logic  port_items_q;
+  desc_t port_q;
+  logic  port_push;
+
+  assign port_push = port_valid_q && port_items_q;
+  assign port_free = !port_push || desc_ready_fifo;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_valid_q <= 1'b0;
+    end else if (port_free) begin
+      port_valid_q <= desc_valid_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_taken) begin
+      port_q       <= desc;
+      port_items_q <= desc_has_items;
+    end
+  end
+
+  // Descriptor queue
   logic  head_valid;
   logic  head_pop;
   desc_t head;
@@ -88,9 +111,9 @@ module cal_hash #(
   ) u_desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (desc_push),
+      .in_valid (port_push),
       .in_ready (desc_ready_fifo),
-      .in_data  (desc),
+      .in_data  (port_q),
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
@@ -154,12 +177,13 @@ module cal_hash #(
       .idle          (stream_idle)
   );
 
-  assign idle = y_idle && desc_empty && setup_idle && stream_idle;
+  assign idle = y_idle && !port_valid_q && desc_empty && setup_idle && stream_idle;
 
 `ifndef SYNTHESIS
-  // Set-end markers owed to set_last descriptors taken in: the queue, the capture register and
-  // the set-up stages, the stream's descriptor, its two stages and its output queue
-  localparam int unsigned MaxOwed = DescDepth + 1 + SetupSteps + 1 + 1 + 2 + 4;
+  // Set-end markers owed to set_last descriptors taken in: the port register, the queue, the
+  // capture register and the set-up stages, the stream's descriptor, its two stages and its
+  // output queue
+  localparam int unsigned MaxOwed = 1 + DescDepth + 1 + SetupSteps + 1 + 1 + 2 + 4;
 
   logic [4:0] set_ends_owed_q;
   logic       owe;

@@ -128,64 +128,64 @@ Hash engine
   compare-subtract a cycle. The leading-one position and the zero flag of the exponent are
   registered a cycle before the first multiply. The result is written to ``Y[tag][coreset]``. A
   request clears that entry's valid flag at its handshake.
-* Set-up: descriptors queue two deep. The head moves into a capture register once it is common or
-  its ``Y[tag][coreset]`` is valid, and the five level lanes check its shape and operands in the
-  next cycle. When the stream takes the previous set-up result, the captured descriptor is
-  launched, and the lanes start one cycle later. Each lane works out (Y + n_CI) mod K, floor(K/Mmax)
-  and K mod Mmax, with K = floor(N/L), on two restoring dividers that take two dividend bits a
-  cycle. A divider step subtracts D, 2D and 3D side by side from the same registered trial value,
-  and the digit it picks is registered and applied at the next step. A lane skips a division whose
-  operands match that divider's last run, which covers the other first symbols of a set.
+* Port: a descriptor is taken into a port register. One without items, that is without
+  ``set_last`` and without a level of M > 0 and floor(N/L) > 0, is dropped there and costs the
+  stream no cycle. The others queue two deep. ``level_empty_valid`` pulses in the cycle after the
+  handshake for every descriptor with a level of floor(N/L) = 0 and M > 0, once per descriptor,
+  with its ``cell_index``.
+* Set-up: the head moves into a capture register once it is common or its ``Y[tag][coreset]``
+  is valid. The next stage adds n_CI to Y (both 0 for a common set) to form the 18-bit dividend.
+  Then come 18 division stages, one per dividend bit. In each of them, each of the five level
+  lanes takes one restoring step of (Y + n_CI) mod K, with K = floor(N/L). A step has a single
+  subtractor and registers the trial value, the difference and the borrow, and the next stage
+  picks its partial remainder with that registered borrow (Omura's correction). The last
+  9 − log2(L) stages of a lane also divide K by Mmax in the same way, one bit of K a stage, for
+  floor(K/Mmax) and K mod Mmax. The descriptor's fields travel along with the stages.
 * Stream: one item a cycle, a candidate or a set-end marker, in level and m order. Every reduction
   is a chain of compare-subtract stages with one stage per pipeline register, every adder takes its
   operands from flops and every select comes from a flop. The stream takes the next set-up result
   in the cycle of its current descriptor's last item.
 * After the last candidate of a descriptor with ``set_last``, one ``cand_t`` with ``set_end`` = 1 is
-  sent. ``level_empty_valid`` pulses for a level with floor(N/L) = 0 and M > 0.
+  sent.
 
-The set-up time S of a descriptor is the number of cycles from the stream's take of the previous
-descriptor to the descriptor's own set-up result, when the descriptor already waits in the capture
-register.
+The set-up pipeline is 20 stages deep (capture, dividend and 18 division stages) and takes a new
+descriptor every cycle. A stage takes the descriptor of the stage before it whenever a later stage
+is empty or the stream takes the last one, so gaps left by parts without items or by a late Y
+close up while the stream is busy. A stage loads only when the one before it holds a descriptor,
+so the subtractors of empty stages see no new operands. With the queue, the port register and the
+stream's own stages, a descriptor's first candidate is presented 25 cycles after its handshake
+when the engine is otherwise empty and its Y is valid.
 
-.. list-table::
-   :header-rows: 1
+Nothing that depends on N or Mmax is kept from one descriptor to the next. A table commit that
+changes a CORESET's N between plans or during one, and a Y that is reused or jumped over a long
+DRX gap, therefore need no care in the set-up. The cost is the (Y + n_CI) mod K lanes, which
+reduce the full dividend for every descriptor.
 
-   * - Descriptor
-     - S (cycles)
-   * - User-specific, (Y + n_CI) mod K computed
-     - 11
-   * - Common, or user-specific with (Y + n_CI) mod K reused, floor(K/Mmax) computed
-     - 7
-   * - Every division reused
-     - 2 plus one per empty level
-
-The stream runs on without a gap when the current descriptor has at least as many items (its
-candidates plus its set-end marker) as the next descriptor's S, and otherwise idles for the
-difference. A descriptor without items still takes its own set-up time. For example, a
-user-specific part with two candidates at each of two levels and a set-end marker gives five items,
-so the stream idles for six cycles before a following user-specific descriptor with new operands.
-The target 1 mix has 40 candidates per descriptor and never stalls.
+The unit bench measures the stream with ``cand_ready`` held high. It sends the Y requests of a
+batch of four plans first, waits until the Y unit is idle and then sends the descriptors back to
+back. A run fails if any cycle from the batch's first candidate to its last carries neither a
+candidate nor a set-end marker. The candidates per cycle fall short of one only by the share of
+set-end markers.
 
 .. list-table::
    :header-rows: 1
 
    * - Stream, ``cand_ready`` held high
      - Measured
-     - Set-up bound
      - Measured by
-   * - Small descriptors, each with a new N and Mmax, 1 to 15 candidates
-     - 0.454 candidates a cycle (4,087 candidates of 847 descriptors in 9,011 cycles)
-     - 0.454 candidates a cycle
+   * - Small descriptors, each with a new N and Mmax, 1 to 15 candidates, one part in eight
+       preceded by a part without items
+     - 0.917 candidates a cycle (4,316 candidates and 390 set-end markers in 4,706 cycles), no
+       idle cycle
      - ``make test`` (hash unit bench, ``throughput_small``, seed 1)
+   * - Descriptors of one candidate each, with their own N, Mmax, level, CORESET and n_CI
+     - 0.836 candidates a cycle (1,992 candidates and 390 set-end markers in 2,382 cycles), no
+       idle cycle
+     - ``make test`` (hash unit bench, ``throughput_single``, seed 1)
    * - Target 1 mix: eight cells, ten sets on three CORESETs, five levels of eight candidates
-     - 0.976 candidates a cycle (3,200 candidates and 80 set-end markers in 3,280 cycles), no stall
-     - 0.976 candidates a cycle
+     - 0.976 candidates a cycle (3,200 candidates and 78 set-end markers in 3,278 cycles), no idle
+       cycle
      - ``make test`` (hash unit bench, ``throughput_target1``, seed 1)
-
-The bench takes the bound from the table of set-up times with every division computed, so a run
-with reused operands can come out faster than the bound. It fails a run in which any gap between
-two descriptors is longer than the bound allows. Y values are ready before the descriptors arrive,
-because the bound is about set-up alone.
 
 Tracker
 ~~~~~~~

@@ -37,12 +37,11 @@ Performance and implementation
        plan.
      - Each modular multiply takes 18 cycles plus one per set multiplier bit. Target 1 still
        holds with this (``target1`` variant (c)).
-   * - A stream of small descriptors runs at 0.454 candidates a cycle.
-     - The set-up of a descriptor with new operands takes 11 cycles, and the next descriptor's set-up
-       is hidden only behind the current one's candidates. A descriptor whose divisions are all
-       reused still passes set-up at most once every three cycles. A result buffer between set-up
-       and stream (about 350 flops) would hide small parts behind large ones. The target 1 mix runs
-       at 0.976 (hash unit bench, ``throughput_small`` and ``throughput_target1``).
+   * - The set-up reduces the full Y + n_CI mod floor(N/L) for every descriptor.
+     - The Y request carries no N, and descriptors of one CORESET can carry different N (a table
+       commit during planning), so Y mod floor(N/L) cannot be kept beside Y. The five lanes of
+       18 division stages make the hash engine about 2,100 flops larger than with two serial
+       dividers per level (``make synth``).
    * - The tracker's decision compares take a popcount of stage C flops, not flops directly.
      - Stage C adds the popcounts of its own operation and of the one in stage D and compares both
        against the room flops. The operands are registered one adder level earlier.

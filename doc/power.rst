@@ -116,8 +116,9 @@ power controller relies on it, and an idle unit may lose its clock at any cycle.
        its idle state with ``psel`` low and no forwarded request or refusal pulse, the validator
        and swap unit are idle, and no swap request or response is present
    * - Hash engine
-     - the three Y datapaths hold no request and are idle, the descriptor queue is empty, set-up is
-       idle, and the stream is idle with no candidate in its pipeline or output queue
+     - the three Y datapaths hold no request and are idle, the port register and the descriptor
+       queue are empty, no set-up stage holds a descriptor and no level-empty pulse is out, and the
+       stream is idle with no candidate in its pipeline or output queue
    * - Tracker
      - stages A to D are empty and no entry or set end is being output
    * - Budget engine
@@ -345,66 +346,58 @@ flagship build.
      - yes
      - Yes
    * - Hash
+     - Port check, floor(N/L) above zero ×5
+     - ``cal_cand_setup.sv:51``
+     - 9
+     - the ``desc`` port, driven from the budget engine's descriptor register
+     - yes, the port changes once a descriptor
+     - yes, the results go only into the port register and the level-empty flop
+     - Yes
+   * - Hash
      - Set-up offset, Y plus n_CI
-     - ``cal_cand_setup.sv:112``
+     - ``cal_cand_setup.sv:184``
      - 18
      - capture register, whose Y is read from the Y table by the queue head and is 0 for a common
        set
-     - yes, once a descriptor
+     - yes, loads only when the capture register holds a descriptor
+     - yes
+     - Yes
+   * - Hash
+     - Offset division step, trial minus K ×90 (18 stages of five lanes)
+     - ``cal_level_setup.sv:48``
+     - 10 to 6
+     - the stage's trial value and difference (picked by its registered borrow), a dividend bit and
+       N, all registers of the stage before
+     - yes, a stage loads only when the one before it holds a descriptor
+     - yes (registered borrow)
+     - Yes
+   * - Hash
+     - Level offset mod K minus K ×5
+     - ``cal_level_setup.sv:116``
+     - 11
+     - last-stage registers, the remainder picked by its registered borrow
+     - yes, the last stage holds until the stream takes it
      - yes
      - Yes
    * - Hash
      - Level minus K ×5
-     - ``cal_level_setup.sv:52``
+     - ``cal_level_setup.sv:117``
      - 11
-     - capture register
-     - yes, once a descriptor
+     - last-stage N register
+     - yes, same
      - yes
-     - Yes
-   * - Hash
-     - Level reuse compares ×10 (quotient and offset operands)
-     - ``cal_level_setup.sv:60``, ``:62``
-     - 18
-     - last-run registers, capture register, set-up offset
-     - yes, evaluated once a descriptor in the check cycle
-     - yes, the results are registered
-     - Yes
-   * - Hash
-     - Divider 3D adder ×10
-     - ``cal_serial_divider.sv:92``
-     - 11
-     - the divisor, from the capture register
-     - yes, once a descriptor, and the sum loads only at a start
-     - yes
-     - Yes
-   * - Hash
-     - Divider step, three subtractors side by side ×10
-     - ``cal_serial_divider.sv:61``
-     - 12
-     - partial remainder (picked by the registered one-hot ``pick_q``), D, 2D and 3D registers
-     - yes, held when not busy
-     - yes (registered pick)
      - Yes
    * - Hash
      - Level remainder minus span ×5
-     - ``cal_level_setup.sv:150``
+     - ``cal_level_setup.sv:120``
      - 9
-     - the quotient divider's remainder, forced to zero while the lane is busy, ``span_q``
-     - yes, changes once when the lane goes idle
-     - yes
-     - Yes
-   * - Hash
-     - Level offset mod K minus K ×5
-     - ``cal_level_setup.sv:151``
-     - 11
-     - the offset divider's remainder, forced to zero while the lane is busy and for common sets,
-       ``minus_k_q``
-     - yes, changes once when the lane goes idle
+     - last-stage registers, K mod Mmax picked by its registered borrow, Mmax
+     - yes, same
      - yes
      - Yes
    * - Hash
      - Stream floor-term step adders
-     - ``cal_cand_stream.sv:82``, ``:167``
+     - ``cal_cand_stream.sv:82``, ``:161``
      - 9
      - step registers (picked by ``step_below_q``), level constants (picked by ``level_q``)
      - yes, move only on issue
@@ -412,7 +405,7 @@ flagship build.
      - Yes
    * - Hash
      - Stream floor base accumulate
-     - ``cal_cand_stream.sv:170``
+     - ``cal_cand_stream.sv:164``
      - 11
      - ``floor_base_q``, level constants, ``step_below_q``
      - yes
@@ -420,7 +413,7 @@ flagship build.
      - Yes
    * - Hash
      - Stream stage 0, floor and floor minus K
-     - ``cal_cand_stream.sv:202``
+     - ``cal_cand_stream.sv:196``
      - 11
      - same
      - yes
@@ -428,7 +421,7 @@ flagship build.
      - Yes
    * - Hash
      - Stream stage 1, floor mod K plus offset, and less K
-     - ``cal_cand_stream.sv:220``, ``:236``
+     - ``cal_cand_stream.sv:214``, ``:230``
      - 11
      - stage 0 registers, picked by their registered borrow
      - yes, stage 0 loads only on issue
@@ -436,7 +429,7 @@ flagship build.
      - Yes
    * - Hash
      - Stream stage 2, reduced start times L
-     - ``cal_cand_stream.sv:252``
+     - ``cal_cand_stream.sv:246``
      - 8
      - stage 1 registers, shift by ``p1_cand_q.level``
      - yes
@@ -696,6 +689,14 @@ more in the RTL takes a flop, a state decode or a flop pointer as its select.
      - ``end_ok`` places a new entry, once per plan
      - yes, because the plan's tag and streams must be taken in the cycle its end entry leaves the
        issue stage. The entries are still otherwise.
+   * - Hash
+     - Set-up stage loads (about 130 bits a stage, 20 stages)
+     - ``cal_cand_setup.sv:111``
+     - each stage's enable is the stream's ``setup_ready`` (a state decode with the narrow credit
+       compare) or a free stage among its own and the later ones, one AND reduction of the valid
+       flops per stage
+     - None, complies: valid and ready gates only, and a stage loads only from a stage that holds
+       a descriptor
    * - Budget
      - Variant id picks (16-bit one-hot)
      - ``cal_budget_setup.sv:433``

@@ -99,16 +99,16 @@ module cal_cand_setup #(
   logic              cap_valid_q;
   logic [   Steps:0] info_valid_q;
   logic [Stages-1:0] stage_valid;
-  logic [  Stages:0] stage_free;
+  logic [Stages-1:0] stage_free;
   logic              capture;
   logic              prep_load;
   logic [ Steps-1:0] step_load;
 
   assign stage_valid = {info_valid_q, cap_valid_q};
-  assign stage_free[Stages] = setup_ready;
 
+  // One reduction per stage, not a chain through the stages, to keep the enables shallow
   for (genvar i = 0; i < Stages; i++) begin : g_free
-    assign stage_free[i] = stage_free[i+1] || !stage_valid[i];
+    assign stage_free[i] = setup_ready || !(&stage_valid[Stages-1:i]);
   end
 
   assign capture   = stage_free[0] && head_valid && y_ready;

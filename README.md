@@ -45,9 +45,9 @@ clocked only in slots that need them. It is written in SystemVerilog for one 425
   at the commit request and swapped at the cell's next tick.
 - Occasion resolution across numerologies 0 to 3 with firmware periodicity, offset, duration and
   first-symbol bitmap.
-- The NR search-space hash at one candidate per cycle, with the five per-level divisions side by
-  side and the next descriptor set up while the current one streams, and the Y jump over skipped
-  slots by square-and-multiply on three datapaths.
+- The NR search-space hash at one candidate per cycle for any descriptor mix, with the five
+  per-level divisions pipelined one dividend bit a stage so that a new descriptor is set up every
+  cycle, and the Y jump over skipped slots by square-and-multiply on three datapaths.
 - Exact counting of candidates and non-overlapped CCEs per occasion, duplicates merged across
   sets, DCI sizes and carriers. Every carrier of a plan, the scheduling cell's own and each
   scheduled cell, is held to its own cell's limits, with part-by-part admission, rollback and drops
@@ -94,7 +94,7 @@ A slot of the reduced build is one tick of its one cell.
 | Slots of that run with a dropped part, with one on a scheduled carrier, with a rollback and with a common overflow | 12,195, 6,053, 11,565 and 6,233 | | `make test` (`random_slots`) |
 | Random slots, reduced build | 20,004 slots, 8,343 plans, 191,869 jobs, 476,779 CE requests, 0 mismatches, 1,771 slots with a drop, 1,530 with a rollback, 939 with a common overflow | 20,000 slots | `make test` (`random_slots`, seed 20) |
 | Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.262% for the union, emitter and feedback, 0.196% store, 0 for the rest | under 1% | `make test` (`idle_slots`) |
-| Hash engine, candidates per cycle over small descriptors with changing N and Mmax, and over the target 1 mix | 0.454 and 0.976 | | `make test` (hash unit bench, `throughput_small` and `throughput_target1`, seed 1) |
+| Hash engine, candidates per cycle over small descriptors with changing N and Mmax, over descriptors of one candidate each and over the target 1 mix, with no idle cycle in any batch | 0.917, 0.836 and 0.976 | one item (candidate or set-end marker) a cycle | `make test` (hash unit bench, `throughput_small`, `throughput_single` and `throughput_target1`, seed 1) |
 | Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +197 ps and +342 ps | 0 or more | `make synth` |
 | Flagship size | 126,851 cells, 30,404 flops, 27 RAM macros, 19,885 um² of cells | | `make synth` |
 | Mutants | 37 of 39 killed, 2 waived as equivalent with a reason | at most 2 waived | `make mutants` |

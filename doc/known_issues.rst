@@ -40,8 +40,8 @@ Performance and implementation
    * - The set-up reduces the full Y + n_CI mod floor(N/L) for every descriptor.
      - The Y request carries no N, and descriptors of one CORESET can carry different N (a table
        commit during planning), so Y mod floor(N/L) cannot be kept beside Y. The five lanes of
-       18 division stages make the hash engine about 2,100 flops larger than with two serial
-       dividers per level (``make synth``).
+       18 division stages and the descriptor fields that travel with them take the hash engine
+       of the flagship from 3,804 to 6,022 flops (``make synth``, ``units.txt``).
    * - The tracker's decision compares take a popcount of stage C flops, not flops directly.
      - Stage C adds the popcounts of its own operation and of the one in stage D and compares both
        against the room flops. The operands are registered one adder level earlier.

@@ -690,7 +690,7 @@ more in the RTL takes a flop, a state decode or a flop pointer as its select.
      - yes, because the plan's tag and streams must be taken in the cycle its end entry leaves the
        issue stage. The entries are still otherwise.
    * - Hash
-     - Set-up stage loads (about 130 bits a stage, 20 stages)
+     - Set-up stage loads (about 160 bits a stage, 20 stages)
      - ``cal_cand_setup.sv:111``
      - each stage's enable is the stream's ``setup_ready`` (a state decode with the narrow credit
        compare) or a free stage among its own and the later ones, one AND reduction of the valid

@@ -156,9 +156,9 @@ so the subtractors of empty stages see no new operands. With the queue, the port
 stream's own stages, a descriptor's first candidate is presented 25 cycles after its handshake
 when the engine is otherwise empty and its Y is valid.
 
-Nothing that depends on N or Mmax is kept from one descriptor to the next. A table commit that
-changes a CORESET's N between plans or during one, and a Y that is reused or jumped over a long
-DRX gap, therefore need no care in the set-up. The cost is the (Y + n_CI) mod K lanes, which
+Nothing that depends on N or Mmax is kept from one descriptor to the next, because the Y request
+carries no N. A table commit that changes a CORESET's N, and a Y that is reused or jumped over a
+long DRX gap, therefore need no care in the set-up. The cost is the (Y + n_CI) mod K lanes, which
 reduce the full dividend for every descriptor.
 
 The unit bench measures the stream with ``cand_ready`` held high. It sends the Y requests of a

@@ -38,8 +38,8 @@ Performance and implementation
      - Each modular multiply takes 18 cycles plus one per set multiplier bit. Target 1 still
        holds with this (``target1`` variant (c)).
    * - The set-up reduces the full Y + n_CI mod floor(N/L) for every descriptor.
-     - The Y request carries no N, and descriptors of one CORESET can carry different N (a table
-       commit during planning), so Y mod floor(N/L) cannot be kept beside Y. The five lanes of
+     - The Y request carries no N, so Y mod floor(N/L) cannot be worked out when Y is produced and
+       kept beside it. The set-up takes any N on every descriptor instead. The five lanes of
        18 division stages and the descriptor fields that travel with them take the hash engine
        of the flagship from 3,804 to 6,022 flops (``make synth``, ``units.txt``).
    * - The tracker's decision compares take a popcount of stage C flops, not flops directly.

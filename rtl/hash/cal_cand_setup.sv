@@ -1,10 +1,10 @@
 // Descriptor set-up: the constants of all five levels, one descriptor a cycle
 //
-// The head of the queue is captured with its Y once the Y is valid, and the next stage adds
-// n_ci to form the dividend. The dividend then passes one bit a stage through the five level
-// lanes, which reduce it mod K and divide K by Mmax, so a new descriptor can enter every cycle.
-// All stages move together and hold while the stream has not taken the last one. Descriptors
-// without items are dropped at the port, where the level-empty pulse is also made.
+// We capture the head of the queue with its Y once the Y is valid, and the next stage adds n_ci
+// to form the dividend. The dividend then passes one bit a stage through the five level lanes,
+// which reduce it mod K and divide K by Mmax. A stage moves on whenever a later one is free, so
+// gaps close up while the stream is busy. The port checks tell the port register which
+// descriptors have no items, and make the level-empty pulse.
 module cal_cand_setup #(
     parameter type desc_t = cal_pkg::desc_t,
     parameter type cand_t = cal_pkg::cand_t

@@ -179,7 +179,7 @@ set-end markers.
        idle cycle
      - ``make test`` (hash unit bench, ``throughput_small``, seed 1)
    * - Descriptors of one candidate each, with their own N, Mmax, level, CORESET and n_CI
-     - 0.836 candidates a cycle (1,992 candidates and 390 set-end markers in 2,382 cycles), no
+     - 0.835 candidates a cycle (1,977 candidates and 390 set-end markers in 2,367 cycles), no
        idle cycle
      - ``make test`` (hash unit bench, ``throughput_single``, seed 1)
    * - Target 1 mix: eight cells, ten sets on three CORESETs, five levels of eight candidates

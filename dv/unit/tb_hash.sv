@@ -1102,6 +1102,7 @@ module tb_hash;
     desc_t set_descs[$];
     desc_t d;
     int unsigned level;
+    int unsigned top;
     int unsigned parts;
     int unsigned first;
     for (int unsigned c = 0; c < Cells; c++) random_cell(c);
@@ -1115,15 +1116,16 @@ module tb_hash;
         plan = new_plan(k);
         for (int unsigned set = 0; set < 10; set++) begin
           set_descs.delete();
-          parts = 2 + $urandom % 7;
+          parts = $urandom_range(8, 2);
           for (int unsigned part = 0; part < parts; part++) begin
             d = random_desc(plan, set, set < 2);
-            d.n_cce = NCceW'(1 + $urandom % 256);
-            level = $urandom % NumLevels;
-            while ((d.n_cce >> level) == 0) level--;
+            d.n_cce = NCceW'($urandom_range(256, 1));
+            top = 0;
+            for (int unsigned l = 1; l < NumLevels; l++) if ((d.n_cce >> l) != 0) top = l;
+            level = $urandom_range(top, 0);
             d.m = '0;
             d.m[level] = MW'(1);
-            for (int unsigned l = 0; l < NumLevels; l++) d.m_max[l] = MW'(1 + $urandom % 8);
+            for (int unsigned l = 0; l < NumLevels; l++) d.m_max[l] = MW'($urandom_range(8, 1));
             set_descs.push_back(d);
           end
           add_set(plan, set_descs);

@@ -94,7 +94,7 @@ A slot of the reduced build is one tick of its one cell.
 | Slots of that run with a dropped part, with one on a scheduled carrier, with a rollback and with a common overflow | 12,195, 6,053, 11,565 and 6,233 | | `make test` (`random_slots`) |
 | Random slots, reduced build | 20,004 slots, 8,343 plans, 191,869 jobs, 476,779 CE requests, 0 mismatches, 1,771 slots with a drop, 1,530 with a rollback, 939 with a common overflow | 20,000 slots | `make test` (`random_slots`, seed 20) |
 | Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.262% for the union, emitter and feedback, 0.196% store, 0 for the rest | under 1% | `make test` (`idle_slots`) |
-| Hash engine, candidates per cycle over small descriptors with changing N and Mmax, over descriptors of one candidate each and over the target 1 mix, with no idle cycle in any batch | 0.917, 0.836 and 0.976 | one item (candidate or set-end marker) a cycle | `make test` (hash unit bench, `throughput_small`, `throughput_single` and `throughput_target1`, seed 1) |
+| Hash engine, candidates per cycle over small descriptors with changing N and Mmax, over descriptors of one candidate each and over the target 1 mix, with no idle cycle in any batch | 0.917, 0.835 and 0.976 | one item (candidate or set-end marker) a cycle | `make test` (hash unit bench, `throughput_small`, `throughput_single` and `throughput_target1`, seed 1) |
 | Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +197 ps and +342 ps | 0 or more | `make synth` |
 | Flagship size | 126,851 cells, 30,404 flops, 27 RAM macros, 19,885 um² of cells | | `make synth` |
 | Mutants | 37 of 39 killed, 2 waived as equivalent with a reason | at most 2 waived | `make mutants` |

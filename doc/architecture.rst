@@ -152,9 +152,10 @@ The set-up pipeline is 20 stages deep (capture, dividend and 18 division stages)
 descriptor every cycle. A stage takes the descriptor of the stage before it whenever a later stage
 is empty or the stream takes the last one, so gaps left by parts without items or by a late Y
 close up while the stream is busy. A stage loads only when the one before it holds a descriptor,
-so the subtractors of empty stages see no new operands. With the queue, the port register and the
-stream's own stages, a descriptor's first candidate is presented 25 cycles after its handshake
-when the engine is otherwise empty and its Y is valid.
+so the subtractors of empty stages see no new operands. With the port register, the queue, the
+stream's descriptor register, its two stages and its output queue, 25 registers lie between the
+descriptor port and the candidate port. A descriptor's first candidate is therefore presented 25
+cycles after its handshake when the engine is otherwise empty and its Y is valid.
 
 Nothing that depends on N or Mmax is kept from one descriptor to the next, because the Y request
 carries no N. A table commit that changes a CORESET's N, and a Y that is reused or jumped over a

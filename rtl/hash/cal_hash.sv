@@ -1,9 +1,9 @@
 // Hash engine: Y per CORESET and one candidate start CCE a cycle
 //
 // The Y unit computes Y[tag][p] for each request of the calendar. Descriptors queue two deep,
-// and each one waits at the head until its Y is valid. Set-up works out the constants of all
-// five levels while the previous descriptor streams, and the stream then sends its candidates
-// in level and m order, followed by a set-end marker when the descriptor ends a set.
+// and each one waits at the head until its Y is valid. The set-up pipeline works out the
+// constants of all five levels for one descriptor a cycle, and the stream then sends its
+// candidates in level and m order, followed by a set-end marker when the descriptor ends a set.
 module cal_hash #(
     parameter cal_pkg::cal_cfg_t Cfg = cal_pkg::CfgFlagship,
     parameter type desc_t = cal_pkg::desc_t,
@@ -38,6 +38,9 @@ module cal_hash #(
   logic y_ready_unit;
   logic desc_valid_taken;
   logic desc_ready_fifo;
+  logic desc_taken;
+  logic desc_has_items;
+  logic port_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,7 +53,8 @@ module cal_hash #(
   assign y_valid_taken = y_valid && running_q;
   assign y_ready = y_ready_unit && running_q;
   assign desc_valid_taken = desc_valid && running_q;
-  assign desc_ready = desc_ready_fifo && running_q;
+  assign desc_ready = port_free && running_q;
+  assign desc_taken = desc_valid_taken && port_free;
 
   // Y unit
   y_table_t y_value;
@@ -70,6 +74,31 @@ module cal_hash #(
       .y_idle       (y_idle)
   );
 
+  // Port register. A descriptor without candidates or set-end marker is dropped here, so it
+  // costs the stream no cycle, and its shape check ends in a flop instead of the queue's push.
+  logic  port_valid_q;
+  logic  port_items_q;
+  desc_t port_q;
+  logic  port_push;
+
+  assign port_push = port_valid_q && port_items_q;
+  assign port_free = !port_push || desc_ready_fifo;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_valid_q <= 1'b0;
+    end else if (port_free) begin
+      port_valid_q <= desc_valid_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_taken) begin
+      port_q       <= desc;
+      port_items_q <= desc_has_items;
+    end
+  end
+
   // Descriptor queue
   logic  head_valid;
   logic  head_pop;
@@ -82,16 +111,16 @@ module cal_hash #(
   ) u_desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (desc_valid_taken),
+      .in_valid (port_push),
       .in_ready (desc_ready_fifo),
-      .in_data  (desc),
+      .in_data  (port_q),
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
       .empty    (desc_empty)
   );
 
-  // Level set-up
+  // Set-up pipeline
   logic                         setup_valid;
   logic                         setup_ready;
   cand_t                        setup_cand;
@@ -107,6 +136,9 @@ module cal_hash #(
   ) u_setup (
       .clk              (clk),
       .rst_n            (rst_n),
+      .desc_taken       (desc_taken),
+      .desc             (desc),
+      .desc_has_items   (desc_has_items),
       .head_valid       (head_valid),
       .head_pop         (head_pop),
       .head             (head),
@@ -145,11 +177,15 @@ module cal_hash #(
       .idle          (stream_idle)
   );
 
-  assign idle = y_idle && desc_empty && setup_idle && stream_idle;
+  assign idle = y_idle && !port_valid_q && desc_empty && setup_idle && stream_idle;
 
 `ifndef SYNTHESIS
-  // Set-end markers owed to set_last descriptors taken in
-  logic [3:0] set_ends_owed_q;
+  // Set-end markers owed to set_last descriptors taken in: the port register, the queue, the
+  // capture register and the set-up stages, the stream's descriptor, its two stages and its
+  // output queue
+  localparam int unsigned MaxOwed = 1 + DescDepth + 1 + SetupSteps + 1 + 1 + 2 + 4;
+
+  logic [4:0] set_ends_owed_q;
   logic       owe;
   logic       repay;
 
@@ -167,7 +203,7 @@ module cal_hash #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) repay |-> set_ends_owed_q != '0);
-  assert property (@(posedge clk) disable iff (!rst_n) set_ends_owed_q <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) set_ends_owed_q <= 5'(MaxOwed));
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> set_ends_owed_q == '0);
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> y_idle);
 

@@ -84,6 +84,7 @@ module cal_budget_pending #(
       .Width(EntryW)
   ) u_list (
       .clk         (clk),
+      .rst_n       (rst_n),
       .read_enable (read_enable),
       .read_addr   (read_addr),
       .rdata       (read_data),

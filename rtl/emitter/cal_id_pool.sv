@@ -227,6 +227,7 @@ module cal_id_pool #(
       .Width(WordW)
   ) u_bitmap (
       .clk         (clk),
+      .rst_n       (rst_n),
       .read_enable (read_enable),
       .read_addr   (read_addr),
       .rdata       (read_data),

@@ -1,10 +1,15 @@
-// Two-port RAM wrapper, one read and one write port, one cycle read latency
+// Two-port RAM wrapper, one read and one write port, one cycle read latency.
+// A read of the address being written returns the old word, and rdata holds the last word read
+// until the next read. With CAL_ASAP7_MACROS an array over 4,096 bits is built from two banks of
+// one-port macros and a live value table in flops that names the bank holding each word's latest
+// value. Every cycle the read goes to the bank that the table names and the write to the other one.
 module cal_ram_1r1w #(
     parameter  int unsigned Depth = 128,
     parameter  int unsigned Width = 64,
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk,
+    input  logic             rst_n,
     input  logic             read_enable,
     input  logic [AddrW-1:0] read_addr,
     output logic [Width-1:0] rdata,
@@ -24,6 +29,9 @@ module cal_ram_1r1w #(
   if (!UseMacro) begin : g_flops
     // A read of the address being written returns the old word, so callers forward.
     logic [Width-1:0] memory[Depth];
+    logic unused_rst_n;
+
+    assign unused_rst_n = rst_n;
 
     always_ff @(posedge clk) begin
       if (read_enable) begin
@@ -37,58 +45,84 @@ module cal_ram_1r1w #(
 
 `ifdef CAL_ASAP7_MACROS
   if (UseMacro) begin : g_macro
-    // Tiles of fakeregfile_128x64, rows by the upper address bits
-    localparam int unsigned TileDepth = 128;
+    // Tiles of fakeram_256x64 in each bank, rows by the upper address bits
+    localparam int unsigned TileDepth = 256;
     localparam int unsigned TileWidth = 64;
-    localparam int unsigned TileAddrW = 7;
+    localparam int unsigned TileAddrW = 8;
     localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
     localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
     localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
+    localparam int unsigned WideW = RowW + TileAddrW;
 
-    logic [   RowW+TileAddrW-1:0]                        wide_read_addr;
-    logic [   RowW+TileAddrW-1:0]                        wide_write_addr;
-    logic [             RowW-1:0]                        read_row;
-    logic [             RowW-1:0]                        write_row;
-    logic [             Rows-1:0]                        tile_read;
-    logic [             Rows-1:0]                        tile_write;
-    logic [Columns*TileWidth-1:0]                        tile_wdata;
-    logic [             Rows-1:0][Columns*TileWidth-1:0] tile_rdata;
-    logic                                                read_done;
-    logic [             RowW-1:0]                        done_row;
-    logic [            Width-1:0]                        read_word;
-    logic [            Width-1:0]                        held_word;
+    logic [            Depth-1:0]                                  live_bank;
+    logic                                                          read_bank;
+    logic                                                          write_bank;
+    logic [            WideW-1:0]                                  wide_read_addr;
+    logic [            WideW-1:0]                                  wide_write_addr;
+    logic [Columns*TileWidth-1:0]                                  tile_wdata;
+    logic [                  1:0][Rows-1:0][Columns*TileWidth-1:0] tile_rdata;
+    logic                                                          read_done;
+    logic                                                          done_bank;
+    logic [             RowW-1:0]                                  done_row;
+    logic [            Width-1:0]                                  read_word;
+    logic [            Width-1:0]                                  held_word;
 
-    assign wide_read_addr = (RowW + TileAddrW)'(read_addr);
-    assign wide_write_addr = (RowW + TileAddrW)'(write_addr);
-    assign read_row = wide_read_addr[RowW+TileAddrW-1:TileAddrW];
-    assign write_row = wide_write_addr[RowW+TileAddrW-1:TileAddrW];
+    assign wide_read_addr = WideW'(read_addr);
+    assign wide_write_addr = WideW'(write_addr);
     assign tile_wdata = (Columns * TileWidth)'(wdata);
 
-    for (genvar r = 0; r < Rows; r++) begin : g_row
-      assign tile_read[r]  = read_enable && read_row == RowW'(r);
-      assign tile_write[r] = write_enable && write_row == RowW'(r);
+    // Bank choice. A write with no read in the cycle goes to bank 0.
+    assign read_bank = live_bank[read_addr];
+    assign write_bank = read_enable && !read_bank;
 
-      for (genvar c = 0; c < Columns; c++) begin : g_column
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk),
-            .ren_in   (tile_read[r]),
-            .raddr_in (wide_read_addr[TileAddrW-1:0]),
-            .rdata_out(tile_rdata[r][c*TileWidth+:TileWidth]),
-            .wclk     (clk),
-            .wen_in   (tile_write[r]),
-            .waddr_in (wide_write_addr[TileAddrW-1:0]),
-            .wdata_in (tile_wdata[c*TileWidth+:TileWidth]),
-            .wmask_in ({TileWidth{1'b1}})
-        );
+    // The table is reset although the banks are not. From unknown values the bank of a word never
+    // written would be unknown, and a read of it would leave both banks' enables unknown and spoil
+    // a write in the same cycle. The tracker reads such words and drops them by its valid bits.
+    // A reset therefore loses the contents, and callers hold both enables low while it lasts.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        live_bank <= '0;
+      end else if (write_enable) begin
+        live_bank[write_addr] <= write_bank;
       end
     end
 
-    // The macro output is only good in the cycle after a read, while the model above holds its
-    // word until the next read. We keep that word in flops so callers see the same behaviour.
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      logic             bank_read;
+      logic             bank_write;
+      logic [WideW-1:0] bank_addr;
+      logic [ RowW-1:0] bank_row;
+
+      assign bank_read  = read_enable && read_bank == 1'(b);
+      assign bank_write = write_enable && write_bank == 1'(b);
+      assign bank_addr  = bank_write ? wide_write_addr : wide_read_addr;
+      assign bank_row   = bank_addr[WideW-1:TileAddrW];
+
+      for (genvar r = 0; r < Rows; r++) begin : g_row
+        logic tile_enable;
+
+        assign tile_enable = (bank_read || bank_write) && bank_row == RowW'(r);
+
+        for (genvar c = 0; c < Columns; c++) begin : g_column
+          fakeram_256x64 u_macro (
+              .clk    (clk),
+              .ce_in  (tile_enable),
+              .we_in  (bank_write),
+              .addr_in(bank_addr[TileAddrW-1:0]),
+              .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
+              .rd_out (tile_rdata[b][r][c*TileWidth+:TileWidth])
+          );
+        end
+      end
+    end
+
+    // The macro output is only good in the cycle after a read, while the flop array holds its word
+    // until the next read. We keep that word in flops so callers see the same behaviour.
     always_ff @(posedge clk) begin
       read_done <= read_enable;
       if (read_enable) begin
-        done_row <= read_row;
+        done_bank <= read_bank;
+        done_row  <= wide_read_addr[WideW-1:TileAddrW];
       end
       if (read_done) begin
         held_word <= read_word;
@@ -96,9 +130,9 @@ module cal_ram_1r1w #(
     end
 
     if (Rows > 1) begin : g_rows
-      assign read_word = tile_rdata[done_row][Width-1:0];
+      assign read_word = tile_rdata[done_bank][done_row][Width-1:0];
     end else begin : g_single
-      assign read_word = tile_rdata[0][Width-1:0];
+      assign read_word = tile_rdata[done_bank][0][Width-1:0];
     end
     assign rdata = read_done ? read_word : held_word;
   end

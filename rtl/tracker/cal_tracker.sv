@@ -335,6 +335,7 @@ module cal_tracker #(
       .Width(WordW)
   ) u_nodes (
       .clk         (clk),
+      .rst_n       (rst_n),
       .read_enable (a_node_op && rst_n),
       .read_addr   (a_op.addr),
       .rdata       (node_rdata),
@@ -366,6 +367,7 @@ module cal_tracker #(
         .Width(WordW)
     ) u_local_nodes (
         .clk         (clk),
+        .rst_n       (rst_n),
         .read_enable (a_cand_op && rst_n),
         .read_addr   (a_op.addr),
         .rdata       (local_rdata),

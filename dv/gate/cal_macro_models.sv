@@ -1,16 +1,20 @@
 // Behavioural models of the ASAP7 platform memories, at the pins that the RAM wrappers use
 
-// One port, 256 x 128. The output is only good in the cycle after a read.
-module fakeram_256x128 (
-    input  logic         clk,
-    input  logic         ce_in,
-    input  logic         we_in,
-    input  logic [  7:0] addr_in,
-    input  logic [127:0] wd_in,
-    output logic [127:0] rd_out
+// One port. The output is only good in the cycle after a read. An unknown enable, or an unknown
+// address on a write, makes every word unknown.
+module cal_fakeram_model #(
+    parameter int unsigned Words = 256,
+    parameter int unsigned Bits  = 64
+) (
+    input  logic                     clk,
+    input  logic                     ce_in,
+    input  logic                     we_in,
+    input  logic [$clog2(Words)-1:0] addr_in,
+    input  logic [         Bits-1:0] wd_in,
+    output logic [         Bits-1:0] rd_out
 );
 
-  logic [127:0] memory[256];
+  logic [Bits-1:0] memory[Words];
 
   always @(posedge clk) begin
     if (ce_in === 1'b1 && we_in === 1'b1) begin
@@ -33,36 +37,38 @@ module fakeram_256x128 (
 
 endmodule
 
-// One read and one write port, 128 x 64, both on the same clock. A read of the word being written
-// returns the old word. The output is only good in the cycle after a read.
-module fakeregfile_128x64 (
-    input  logic        rclk,
-    input  logic        ren_in,
-    input  logic [ 6:0] raddr_in,
-    output logic [63:0] rdata_out,
-    input  logic        wclk,
-    input  logic        wen_in,
-    input  logic [ 6:0] waddr_in,
-    input  logic [63:0] wdata_in,
-    input  logic [63:0] wmask_in
+module fakeram_256x128 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [127:0] wd_in,
+    output logic [127:0] rd_out
 );
 
-  logic [63:0] memory[128];
+  cal_fakeram_model #(
+      .Words(256),
+      .Bits (128)
+  ) u_model (
+      .*
+  );
 
-  always @(posedge wclk) begin
-    if ($isunknown(wen_in) || (wen_in === 1'b1 && $isunknown(waddr_in))) begin
-      memory <= '{default: 'x};
-    end else if (wen_in === 1'b1) begin
-      memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
+endmodule
 
-  always @(posedge rclk) begin
-    if (ren_in === 1'b1 && !$isunknown(raddr_in)) begin
-      rdata_out <= memory[raddr_in];
-    end else begin
-      rdata_out <= 'x;
-    end
-  end
+module fakeram_256x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  cal_fakeram_model #(
+      .Words(256),
+      .Bits (64)
+  ) u_model (
+      .*
+  );
 
 endmodule

@@ -74,7 +74,7 @@ module tb_ram_lane #(
     bit near;
     near = $urandom_range(0, 1) == 1;
     read_enable = active && rst_n && $urandom_range(0, 99) < read_percent;
-    write_enable = active && rst_n && $urandom_range(0, 99) < write_percent;
+    write_enable = active && $urandom_range(0, 99) < write_percent;
     write_addr = pick_address(near);
     wdata = random_word();
     if ($urandom_range(0, 99) < same_percent) begin
@@ -91,22 +91,21 @@ module tb_ram_lane #(
     end
   end
 
-  // A reset leaves every word unknown, because the live value table restarts at bank 0
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      known <= '0;
-    end else begin
-      if (read_enable) begin
-        expected <= model[read_addr];
-        expect_known <= known[read_addr];
-        if (write_enable && write_addr == read_addr) same_address <= same_address + 1;
-      end
-      if (write_enable) begin
-        model[write_addr] <= wdata;
-        known[write_addr] <= 1'b1;
-      end
-      read_last <= read_enable;
+  // A reset leaves every word unknown, because the live value table restarts at bank 0. Writes
+  // during reset come without reads, as the emitter's clear does, and are kept.
+  always @(negedge rst_n) known <= '0;
+
+  always @(posedge clk) begin
+    if (read_enable) begin
+      expected <= model[read_addr];
+      expect_known <= known[read_addr];
+      if (write_enable && write_addr == read_addr) same_address <= same_address + 1;
     end
+    if (write_enable) begin
+      model[write_addr] <= wdata;
+      known[write_addr] <= 1'b1;
+    end
+    read_last <= read_enable;
   end
 
   initial begin
@@ -272,7 +271,7 @@ module tb_ram;
     phase(cycles / 4, 25, 30, 30);
 
     // Contents are lost at a reset, and traffic resumes behind it
-    reset(3);
+    reset(40);
     phase(cycles, 25, 70, 60);
     active = 1'b0;
     repeat (4) @(posedge clk);

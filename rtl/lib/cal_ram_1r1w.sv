@@ -78,7 +78,7 @@ module cal_ram_1r1w #(
     // The table is reset although the banks are not. From unknown values the bank of a word never
     // written would be unknown, and a read of it would leave both banks' enables unknown and spoil
     // a write in the same cycle. The tracker reads such words and drops them by its valid bits.
-    // A reset therefore loses the contents, and callers hold both enables low while it lasts.
+    // A reset therefore loses the contents, and while it lasts a write is kept only without a read.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         live_bank <= '0;

@@ -1,6 +1,11 @@
 # ASAP7 libraries for synthesis at the slow corner
 
-FLOW_HOME ?= /opt/orfs/flow
+# The layout flow's folder comes from the environment. Only synthesis and layout need it.
+ifneq ($(filter synth pnr,$(MAKECMDGOALS)),)
+  ifeq ($(strip $(FLOW_HOME)),)
+    $(error FLOW_HOME is not set: make synth and make pnr take the ASAP7 platform from the OpenROAD-flow-scripts flow folder it names)
+  endif
+endif
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
 
@@ -14,13 +19,13 @@ SYN_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/fakeram_256x128.lib \
-  $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+  $(ASAP7_LIB_DIR)/fakeram_256x64.lib
 
 SYN_LEFS = \
   $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
   $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
   $(ASAP7_DIR)/lef/fakeram_256x128.lef \
-  $(ASAP7_DIR)/lef/fakeregfile_128x64.lef
+  $(ASAP7_DIR)/lef/fakeram_256x64.lef
 
 # The platform's list of cells kept out of synthesis, but for the integrated clock gates,
 # which the clock-gate wrapper instantiates by name

@@ -55,6 +55,10 @@ module cal_ram_1r1w #(
     localparam int unsigned WideW = RowW + TileAddrW;
 
     logic [            Depth-1:0]                                  live_bank;
+    logic                                                          table_bank;
+    logic                                                          update_valid;
+    logic [            AddrW-1:0]                                  update_addr;
+    logic                                                          update_bank;
     logic                                                          read_bank;
     logic                                                          write_bank;
     logic [            WideW-1:0]                                  wide_read_addr;
@@ -72,8 +76,13 @@ module cal_ram_1r1w #(
     assign tile_wdata = (Columns * TileWidth)'(wdata);
 
     // Bank choice. A write with no read in the cycle goes to bank 0.
-    assign read_bank = live_bank[read_addr];
+    assign read_bank = update_valid && update_addr == read_addr ? update_bank : table_bank;
     assign write_bank = read_enable && !read_bank;
+
+    // The table takes each write a cycle late, so that the bank choice does not have to reach the
+    // data input of every table flop within the cycle. A read of the word written in the cycle
+    // before takes its bank from the pending update instead.
+    assign table_bank = live_bank[read_addr];
 
     // The table is reset although the banks are not. From unknown values the bank of a word never
     // written would be unknown, and a read of it would leave both banks' enables unknown and spoil
@@ -82,8 +91,18 @@ module cal_ram_1r1w #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         live_bank <= '0;
-      end else if (write_enable) begin
-        live_bank[write_addr] <= write_bank;
+        update_valid <= 1'b0;
+        update_addr <= '0;
+        update_bank <= 1'b0;
+      end else begin
+        update_valid <= write_enable;
+        if (write_enable) begin
+          update_addr <= write_addr;
+          update_bank <= write_bank;
+        end
+        if (update_valid) begin
+          live_bank[update_addr] <= update_bank;
+        end
       end
     end
 

@@ -437,16 +437,17 @@ Storage
      - one-port RAM
    * - Node table, global view
      - 992 × 64 bits, plus 992 valid flops
-     - 1R1W RAM
+     - 1R1W RAM on two banks of one-port macros, with a live value table of 992 flops
    * - Node table, carrier-local view (flagship only)
      - 992 × 64 bits, plus 992 valid flops
-     - 1R1W RAM
+     - 1R1W RAM on two banks of one-port macros, with a live value table of 992 flops
    * - Pending list
      - 1,024 × 57 bits
-     - 1R1W RAM
+     - 1R1W RAM on two banks of one-port macros, with a live value table of 1,024 flops
    * - Outstanding ids
-     - 8,192 bits per lane
-     - 1R1W RAM
+     - 8,192 bits per lane (flagship), 2,048 (reduced)
+     - 1R1W RAM, on two banks of one-port macros with a live value table of 128 flops in the
+       flagship build and in flops in the reduced build
    * - CCE bitmaps, global view
      - 8 × 256 bits
      - flops
@@ -456,3 +457,22 @@ Storage
    * - Y store
      - 24 × 34 bits plus 12 × 17 bits per tag table
      - flops
+
+Every RAM sits behind a wrapper (``cal_ram_1p`` or ``cal_ram_1r1w``) that is a plain flop array in
+simulation and maps arrays over 4,096 bits onto the platform's macros in synthesis. A 1R1W array
+takes two banks of ``fakeram_256x64`` one-port macros and a live value table with one flop per
+word that names the bank holding the word's latest value. In every cycle the read goes to the
+bank that the table names and the write to the other bank, and the table then names the bank
+written. A write with no read in its cycle goes to bank 0. So a 992-word node table takes eight
+macros (four in each bank), and a read and a write can go to any two addresses in the same
+cycle.
+
+Both forms of the wrapper behave alike at their ports. A read returns its word in the next cycle
+and ``rdata`` holds it until the next read. A read of the address being written returns the old
+word, so callers forward the new one. The live value table is reset with the unit, because from
+unknown values a read of a word never written would leave the enables of both banks unknown. The
+reset also makes every word's content unknown, which suits the callers: the tracker clears its
+valid flops, the budget engine its pointers, and the emitter rewrites its bitmap. While reset is
+asserted a write is kept only in a cycle without a read, because the table stays at bank 0. The
+emitter's clear runs during reset in this way, and the tracker and budget engine neither read nor
+write then.

@@ -67,17 +67,23 @@ Layout
 
    * - Issue
      - Reason
-   * - The tracker and budget engine layouts fail on router DRC at the memory pins.
-     - Each holds eight (flagship tracker: sixteen) ``fakeregfile_128x64`` macros. Their M4 pins are
-       0.144 um apart and the macro's M4 power stripes end 24 nm from them. Two attempts with the
-       macro halo (2 um gave 1,273 violations on the flagship tracker, 5 um gave 678) left the
-       best figures in ``pnr/README.rst``: 678 and 75 violations in the flagship tracker and
-       budget engine, 678 and 461 in the reduced build. With the violations left, the flow stops
-       before its timing report, so these four layouts have no slack figures.
-   * - The layout figures are from an earlier commit.
-     - ``make pnr`` was last run on the sources of commit 8419674, before the carrier-local view
-       doubled the tracker's memories. A trial run on the later sources gave 1,136 and 515 violations
-       in the flagship tracker and budget engine. Ten units passed there as before.
+   * - The two-port arrays take about 2.5 times the macro area they took on the register file.
+     - No layout of the tracker or budget engine with ``fakeregfile_128x64`` got through the router.
+       Its M4 pins sit on every third track beside the ends of the macro's own supply stripes
+       (``pnr/README.rst``), and keeping access vias inside the pins changed nothing. Two banks of
+       the one-port ``fakeram_256x64`` route clean, at 5,618 um² of macros per node table
+       against 2,247 um². The flagship emitter's 128-word bitmaps use half of each macro.
+   * - A reset loses the contents of a two-port array on macros, and a write during reset is lost
+       when a read comes with it.
+     - The live value table is reset and names bank 0. The flop arrays of simulation keep their
+       words, so only the gate-level tests and the RAM bench see the difference. The tracker and
+       budget engine clear their valid flops and pointers at reset, and the emitter rewrites its
+       bitmaps with writes alone.
+   * - The layout figures of the other units are from an earlier commit.
+     - ``make pnr`` was last run whole on the sources of commit 8419674. The tracker and budget
+       engine of both builds and the flagship emitter were laid out again on the two-bank memories
+       (``pnr/README.rst``). The config changed only in its memory files, which the other units do
+       not use, but they were not laid out again.
    * - The logic of ``cal_top`` and the wires between units are not laid out.
      - Both builds are past 40,000 cells, so each unit is laid out on its own on the ungated clock.
        The SDC's port budget stands in for the wires between units.

@@ -76,7 +76,8 @@ make pnr         # layout, routed equivalence and gate-level tests, outside CI
 ```
 
 `.ci/run` runs `make ci`. The tools that each step uses, and their versions, are listed in
-`tools/README.rst`.
+`tools/README.rst`. `make synth` and `make pnr` need `FLOW_HOME` set to the flow folder of
+OpenROAD-flow-scripts, and the other targets do not.
 
 ## Measured results
 
@@ -95,17 +96,17 @@ A slot of the reduced build is one tick of its one cell.
 | Random slots, reduced build | 20,004 slots, 8,343 plans, 191,869 jobs, 476,779 CE requests, 0 mismatches, 1,771 slots with a drop, 1,530 with a rollback, 939 with a common overflow | 20,000 slots | `make test` (`random_slots`, seed 20) |
 | Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.262% for the union, emitter and feedback, 0.196% store, 0 for the rest | under 1% | `make test` (`idle_slots`) |
 | Hash engine, candidates per cycle over small descriptors with changing N and Mmax, and over the target 1 mix | 0.454 and 0.976 | | `make test` (hash unit bench, `throughput_small` and `throughput_target1`, seed 1) |
-| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +197 ps and +342 ps | 0 or more | `make synth` |
-| Flagship size | 126,851 cells, 30,404 flops, 27 RAM macros, 19,885 um² of cells | | `make synth` |
+| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +220 ps and +237 ps | 0 or more | `make synth` |
+| Flagship size | 142,599 cells, 33,722 flops, 29 RAM macros, 22,297 um² of cells | | `make synth` |
 | Mutants | 37 of 39 killed, 2 waived as equivalent with a reason | at most 2 waived | `make mutants` |
 | RTL line and branch coverage over the test lists, after listed exclusions, and the test plan's cover points | 99.6% of lines, 99.2% of branches, every one of the 24 RTL cover points and of the port covergroup bins hit | 90% | `make coverage` |
 | Admission and rollback in the budget engine with the tracker, two carriers at 16 CCEs per occasion | every bounded proof passes (depths 30 to 46 from reset), and the same properties hold in random simulation | | `make formal` |
-| Layout of each unit of both builds | 10 of 14 unit layouts pass at both corners with no violation, the tracker and budget engine of both builds fail on router DRC, every routed unit is proved equal to its RTL (figures from the sources of commit 8419674) | | `make pnr` |
+| Layout of each unit of both builds | 14 of 14 unit layouts pass at both corners with no router violation and every routed unit is proved equal to its RTL (the tracker and budget engine of both builds and the flagship emitter on the sources of commit 745a4af, the other units on 8419674) | | `make pnr` |
 | Gate-level tests of the synthesized netlists, one top-level test and a start from unknown values | pass in both builds | | `make pnr` (gate-level step) |
 
 `make pnr` lays out each of the seven units of both builds on its own, from one config
 (`pnr/config.mk`) and one SDC (`syn/cal.sdc`), because both builds are past 40,000 cells at
-synthesis while every unit stays under 30,000. Reduced sizes were no option, because the reduced
+synthesis while every unit stays under 40,000. Reduced sizes were no option, because the reduced
 build is already the smallest configuration of the RTL. The logic of `cal_top` and the wires
 between units are not laid out. `pnr/README.rst` has the flow and the figures, and the open points
 are listed in `doc/known_issues.rst`. No release is declared while layout fails.

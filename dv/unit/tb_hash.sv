@@ -115,6 +115,7 @@ module tb_hash;
     int unsigned plan;
     int unsigned serial;
     int unsigned m;
+    bit          last;
   } item_t;
 
   hash_plan        plans[$];
@@ -130,6 +131,11 @@ module tb_hash;
   int unsigned     level_empty_expected[MaxCells];
   int unsigned     level_empty_seen[MaxCells];
   int unsigned     desc_serial;
+  int unsigned     descs_finished;
+  longint unsigned first_y_cycle;
+  longint unsigned first_desc_cycle;
+  bit              level_empty_due;
+  logic [CellW-1:0] level_empty_due_cell;
 
   // Checks and counts
   longint unsigned cycle;
@@ -247,6 +253,7 @@ module tb_hash;
         item.plan = rec.plan;
         item.serial = rec.serial;
         item.m = m;
+        item.last = 1'b0;
         expected.push_back(item);
         count++;
       end
@@ -260,9 +267,12 @@ module tb_hash;
       item.plan = rec.plan;
       item.serial = rec.serial;
       item.m = 0;
+      item.last = 1'b0;
       expected.push_back(item);
       count++;
     end
+    if (count == 0) descs_finished++;
+    else expected[$].last = 1'b1;
     plans[rec.plan].descs_expanded++;
     plans[rec.plan].items_left += count;
     update_done(rec.plan);
@@ -298,6 +308,13 @@ module tb_hash;
       level_empty_seen[c] = 0;
     end
     last_cand_valid = 1'b0;
+    descs_finished = desc_serial;
+    level_empty_due = 1'b0;
+  endfunction
+
+  // Descriptors taken at the port whose last item has not yet left
+  function automatic int unsigned descs_in_flight();
+    return desc_serial - descs_finished;
   endfunction
 
   // Monitor. Drivers change inputs at the falling edge and learn of their handshakes from
@@ -318,12 +335,23 @@ module tb_hash;
         check(1'b0, $sformatf("ready or valid in reset: y_ready %0d desc_ready %0d cand_valid %0d",
                               y_ready_seen, desc_ready_seen, cand_valid_seen));
       cand_stalled = 1'b0;
+      level_empty_due = 1'b0;
     end else begin
       if ($isunknown({y_ready, desc_ready, cand_valid, level_empty_valid, idle, y_idle}))
         check(1'b0, "control output unknown");
 
+      // Level-empty pulse in the cycle after the handshake, with the descriptor's cell
+      if (level_empty_valid != level_empty_due)
+        check(1'b0, $sformatf("level_empty_valid %0d, expected %0d", level_empty_valid,
+                              level_empty_due));
+      else if (level_empty_due && level_empty_cell != level_empty_due_cell)
+        check(1'b0, $sformatf("level_empty_cell %0d, expected %0d", level_empty_cell,
+                              level_empty_due_cell));
+      level_empty_due = 1'b0;
+
       // Y requests
       if (y_valid && y_ready_seen) begin
+        if (first_y_cycle == 0) first_y_cycle = cycle;
         y_expected[y_req.tag][y_req.coreset] = y_of(y_req.cell_index, y_req.coreset, y_req.slot);
         y_requested[y_req.tag][y_req.coreset] = 1'b1;
         last_progress = cycle;
@@ -332,6 +360,7 @@ module tb_hash;
       // Descriptors
       if (desc_valid && desc_ready_seen) begin
         desc_rec_t rec;
+        if (first_desc_cycle == 0) first_desc_cycle = cycle;
         rec.desc = desc;
         rec.plan = desc_plan;
         rec.serial = desc_serial++;
@@ -340,6 +369,8 @@ module tb_hash;
         for (int unsigned level = 0; level < NumLevels; level++)
           if (desc.m[level] != 0 && desc.n_cce < (1 << level)) begin
             level_empty_expected[desc.cell_index]++;
+            level_empty_due = 1'b1;
+            level_empty_due_cell = desc.cell_index;
             break;
           end
         last_progress = cycle;
@@ -362,6 +393,7 @@ module tb_hash;
                           cand_text(cand), cand_text(want.cand)));
           plans[want.plan].items_left--;
           update_done(want.plan);
+          if (want.last) descs_finished++;
           item_log.push_back('{cycle: cycle, cand: !want.cand.set_end});
           if (!want.cand.set_end) begin
             if (last_cand_valid && ready_percent >= 100) begin
@@ -1209,6 +1241,440 @@ module tb_hash;
     settle();
   endtask
 
+  // At slot 0, cell 0 gives Y = 0, 131070 (the largest) and 1 on CORESETs 0, 1 and 2, and cell 5
+  // gives 131070, 0 and 1
+  function automatic void extreme_y_cells();
+    int unsigned modulus = (1 << HashW) - 1;
+    for (int unsigned c = 0; c < Cells; c++) begin
+      random_cell(c);
+      cell_slot[c] = '0;
+      cell_frame[c] = FrameW'($urandom);
+    end
+    foreach (cell_cfg[c]) begin
+      if (c != 0 && c != 5) continue;
+      cell_cfg[c].hash_d = HashW'(modulus);
+      cell_cfg[c].c_rnti = 16'd1;
+    end
+    cell_cfg[0].hash_a[0] = '0;
+    cell_cfg[0].hash_a[1] = HashW'(modulus - 1);
+    cell_cfg[0].hash_a[2] = HashW'(1);
+    cell_cfg[5].hash_a[0] = HashW'(modulus - 1);
+    cell_cfg[5].hash_a[1] = '0;
+    cell_cfg[5].hash_a[2] = HashW'(1);
+    check(y_of(0, 0, 0) == 0 && y_of(0, 1, 0) == modulus - 1 && y_of(0, 2, 0) == 1,
+          "cell 0 does not give the intended Y values");
+    check(y_of(5, 0, 0) == modulus - 1 && y_of(5, 1, 0) == 0 && y_of(5, 2, 0) == 1,
+          "cell 5 does not give the intended Y values");
+  endfunction
+
+  // M and Mmax of every level from plain arrays
+  function automatic desc_t shaped_desc(hash_plan plan, int unsigned set, bit common,
+                                        int unsigned coreset, int unsigned n_cce,
+                                        int unsigned m[NumLevels], int unsigned m_max[NumLevels],
+                                        int unsigned n_ci);
+    bit [NumLevels-1:0][MW-1:0] m_packed;
+    bit [NumLevels-1:0][MW-1:0] m_max_packed;
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      m_packed[level] = MW'(m[level]);
+      m_max_packed[level] = MW'(m_max[level]);
+    end
+    return fixed_desc(plan, set, common, coreset, n_cce, m_packed, m_max_packed,
+                      common ? 0 : n_ci);
+  endfunction
+
+  function automatic desc_t busy_desc(hash_plan plan, int unsigned set, bit common,
+                                      int unsigned coreset, int unsigned n_ci);
+    return fixed_desc(plan, set, common, coreset, 256, levels(8, 8, 8, 8, 8),
+                      levels(8, 8, 8, 8, 8), common ? 0 : n_ci);
+  endfunction
+
+  // Degenerate shapes from the design review, streamed back to back with cand_ready high
+  task automatic test_degenerate();
+    hash_plan plan;
+    desc_t set_descs[$];
+    desc_t d;
+    int unsigned m[NumLevels];
+    int unsigned m_max[NumLevels];
+    int unsigned first;
+    int unsigned size;
+    int unsigned count;
+    extreme_y_cells();
+    ready_percent = 100;
+    y_gap_percent = 0;
+    desc_gap_percent = 0;
+
+    // K = 1 at one level, every n_CI. The n_CI of 6 and 7 run on all three Y values.
+    first = plans.size();
+    plan = new_plan(0);
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      size = 1 << level;
+      for (int unsigned n = size; n < 2 * size; n++) begin
+        set_descs.delete();
+        for (int unsigned n_ci = 0; n_ci < 8; n_ci++) begin
+          for (int unsigned coreset = 0; coreset < NumCoresets; coreset++) begin
+            if (n_ci < 6 && coreset != (n + n_ci) % NumCoresets) continue;
+            m = '{default: 0};
+            m_max = '{default: 0};
+            m[level] = 1 + (n + n_ci + coreset) % 8;
+            m_max[level] = (n_ci % 2 == 0) ? m[level] : 8;
+            set_descs.push_back(shaped_desc(plan, level, 1'b0, coreset, n, m, m_max, n_ci));
+          end
+        end
+        add_set(plan, set_descs);
+      end
+    end
+
+    // The review's examples: N = 20 with M16 = 1, and N = 8 to 15 at L = 8
+    plan = new_plan(5);
+    for (int unsigned n_ci = 6; n_ci < 8; n_ci++) begin
+      for (int unsigned coreset = 0; coreset < NumCoresets; coreset++) begin
+        set_descs = '{fixed_desc(plan, 0, 1'b0, coreset, 20, levels(0, 0, 0, 0, 1),
+                                 levels(0, 0, 0, 0, 1), n_ci),
+                      fixed_desc(plan, 0, 1'b0, coreset, 20, levels(4, 3, 2, 1, 1),
+                                 levels(8, 8, 8, 8, 1), n_ci)};
+        for (int unsigned n = 8; n < 16; n++) begin
+          set_descs.push_back(fixed_desc(plan, 1, 1'b0, coreset, n, levels(0, 0, 0, n - 7, 0),
+                                         levels(0, 0, 0, 8, 0), n_ci));
+          set_descs.push_back(fixed_desc(plan, 1, 1'b0, coreset, n, levels(8, 8, 8, 8, 0),
+                                         levels(8, 8, 8, 8, 0), n_ci));
+        end
+        add_set(plan, set_descs);
+      end
+    end
+
+    // The same shapes in common sets, where Y and n_CI are 0
+    plan = new_plan(3);
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      size = 1 << level;
+      set_descs.delete();
+      for (int unsigned n = size; n < 2 * size; n++) begin
+        m = '{default: 0};
+        m_max = '{default: 0};
+        m[level] = 1 + n % 8;
+        m_max[level] = m[level];
+        set_descs.push_back(shaped_desc(plan, level, 1'b1, n % NumCoresets, n, m, m_max, 0));
+      end
+      add_set(plan, set_descs);
+    end
+    run_batch(first);
+
+    // K = 0 at L = 16: N = 8 with M = 2 at every level, then N = 4 to 15
+    first = plans.size();
+    plan = new_plan(5);
+    for (int unsigned n_ci = 0; n_ci < 8; n_ci++) begin
+      set_descs.delete();
+      for (int unsigned coreset = 0; coreset < NumCoresets; coreset++)
+        set_descs.push_back(fixed_desc(plan, n_ci, 1'b0, coreset, 8, levels(2, 2, 2, 2, 2),
+                                       levels(2, 2, 2, 2, 2), n_ci));
+      add_set(plan, set_descs);
+    end
+    plan = new_plan(2);
+    for (int unsigned n = 4; n < 16; n++) begin
+      set_descs.delete();
+      for (int unsigned coreset = 0; coreset < NumCoresets; coreset++)
+        set_descs.push_back(fixed_desc(plan, n % 10, 1'b0, coreset, n, levels(2, 2, 2, 2, 2),
+                                       levels(2, 3, 4, 8, 2), n % 8));
+      add_set(plan, set_descs);
+    end
+    plan = new_plan(7);
+    set_descs.delete();
+    for (int unsigned n = 4; n < 16; n++)
+      set_descs.push_back(fixed_desc(plan, 0, 1'b1, n % NumCoresets, n, levels(2, 2, 2, 2, 2),
+                                     levels(2, 2, 2, 2, 2), 0));
+    add_set(plan, set_descs);
+    run_batch(first);
+
+    // Several empty levels in one descriptor, between busy ones. Shapes with N = 1: candidates
+    // at L = 1 only, no candidates but set_last (marker only), and no items at all.
+    first = plans.size();
+    for (int unsigned k = 0; k < 2; k++) begin
+      bit common = (k == 1);
+      plan = new_plan(common ? 6 : 0);
+      for (int unsigned round = 0; round < 8; round++) begin
+        int unsigned coreset = round % NumCoresets;
+        int unsigned n_ci = 7 - round;
+        set_descs = '{busy_desc(plan, round, common, coreset, n_ci),
+                      fixed_desc(plan, round, common, coreset, 1, levels(3, 1, 2, 4, 8),
+                                 levels(8, 1, 2, 4, 8), common ? 0 : n_ci),
+                      fixed_desc(plan, round, common, coreset, 1, levels(0, 8, 8, 8, 8),
+                                 levels(0, 8, 8, 8, 8), common ? 0 : n_ci),
+                      fixed_desc(plan, round, common, coreset, 1, levels(0, 1, 1, 1, 1),
+                                 levels(0, 1, 1, 1, 1), common ? 0 : n_ci),
+                      busy_desc(plan, round, common, coreset, n_ci),
+                      fixed_desc(plan, round, common, coreset, 2, levels(1, 1, 1, 1, 1),
+                                 levels(1, 1, 1, 1, 1), common ? 0 : n_ci),
+                      fixed_desc(plan, round, common, coreset, 3, levels(0, 2, 2, 2, 2),
+                                 levels(0, 2, 2, 2, 2), common ? 0 : n_ci),
+                      busy_desc(plan, round, common, coreset, n_ci),
+                      fixed_desc(plan, round, common, coreset, 1, levels(0, 2, 3, 5, 7),
+                                 levels(0, 8, 8, 8, 8), common ? 0 : n_ci)};
+        add_set(plan, set_descs);
+      end
+    end
+    run_batch(first);
+
+    // Mmax above K, Mmax = 0 at levels without candidates, and M below Mmax
+    first = plans.size();
+    plan = new_plan(0);
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      size = 1 << level;
+      for (int unsigned n = size; n < 2 * size && n <= 256; n += (level < 3) ? 1 : 3) begin
+        set_descs.delete();
+        for (int unsigned count_m = 1; count_m <= 8; count_m++) begin
+          m = '{default: 0};
+          m_max = '{default: 0};
+          m[level] = count_m;
+          m_max[level] = 8;
+          set_descs.push_back(shaped_desc(plan, level, 1'b0, count_m % NumCoresets, n, m, m_max,
+                                          (n + count_m) % 8));
+        end
+        add_set(plan, set_descs);
+      end
+    end
+    set_descs.delete();
+    foreach (m[i]) begin
+      m[i] = 0;
+      m_max[i] = 0;
+    end
+    for (int unsigned n = 3; n < 120; n += 13) begin
+      for (int unsigned level = 0; level < NumLevels; level++) begin
+        m[level] = 8;
+        m_max[level] = 8;
+      end
+      set_descs.push_back(shaped_desc(plan, 5, 1'b0, n % NumCoresets, n, m, m_max, n % 8));
+    end
+    add_set(plan, set_descs);
+    for (int unsigned zero = 0; zero < NumLevels; zero++) begin
+      set_descs.delete();
+      for (int unsigned level = 0; level < NumLevels; level++) begin
+        m[level] = (level == zero) ? 0 : 1 + (zero + level) % 8;
+        m_max[level] = (level == zero) ? 0 : 8;
+      end
+      set_descs.push_back(shaped_desc(plan, 6, 1'b0, zero % NumCoresets, 200, m, m_max, zero));
+      set_descs.push_back(shaped_desc(plan, 6, 1'b0, zero % NumCoresets, 37, m, m_max, 7));
+      add_set(plan, set_descs);
+    end
+
+    // Every level at M = Mmax = 0: without set_last nothing comes out, with it only the marker
+    set_descs = '{busy_desc(plan, 7, 1'b0, 1, 3),
+                  fixed_desc(plan, 7, 1'b0, 1, 64, '0, '0, 3),
+                  busy_desc(plan, 7, 1'b0, 1, 3),
+                  fixed_desc(plan, 7, 1'b0, 1, 64, '0, '0, 3)};
+    add_set(plan, set_descs);
+
+    // Random M below Mmax in common sets
+    plan = new_plan(4);
+    for (int unsigned set = 0; set < 10; set++) begin
+      set_descs.delete();
+      count = 1 + $urandom % 4;
+      for (int unsigned part = 0; part < count; part++) begin
+        for (int unsigned level = 0; level < NumLevels; level++) begin
+          m_max[level] = $urandom_range(8, 0);
+          m[level] = $urandom_range(m_max[level], 0);
+        end
+        d = shaped_desc(plan, set, 1'b1, $urandom % NumCoresets, random_n_cce(), m, m_max, 0);
+        set_descs.push_back(d);
+      end
+      add_set(plan, set_descs);
+    end
+    run_batch(first);
+
+    report_rate("degenerate");
+    settle();
+  endtask
+
+  // Every N from 1 to 256 at every level, with Mmax = M from 1 to 8 rotated over the levels and
+  // every n_CI, on six Y values and in common sets
+  task automatic test_sweep();
+    hash_plan plan;
+    desc_t set_descs[$];
+    int unsigned m[NumLevels];
+    int unsigned first;
+    int unsigned n_ci;
+    int unsigned modulus = (1 << HashW) - 1;
+    extreme_y_cells();
+    cell_cfg[1].hash_d = HashW'(modulus);
+    cell_cfg[1].c_rnti = 16'($urandom_range(65535, 1));
+    for (int unsigned p = 0; p < NumCoresets; p++)
+      cell_cfg[1].hash_a[p] = HashW'($urandom_range(modulus - 2, 2));
+    cell_slot[1] = SlotW'($urandom % slots_in_frame(1));
+    for (int unsigned p = 0; p < NumCoresets; p++)
+      $display("sweep: cell 1 CORESET %0d has Y %0d", p, y_of(1, p, cell_slot[1]));
+    ready_percent = 100;
+    y_gap_percent = 0;
+    desc_gap_percent = 0;
+
+    // Y = 0 (cell 0, CORESET 0) and Y = 131070 (cell 5, CORESET 0), every n_CI
+    first = plans.size();
+    for (int unsigned k = 0; k < 2; k++) begin
+      plan = new_plan(k == 0 ? 0 : 5);
+      for (int unsigned n = 1; n <= 256; n++) begin
+        set_descs.delete();
+        for (int unsigned base = 0; base < 8; base++) begin
+          for (int unsigned level = 0; level < NumLevels; level++) m[level] = 1 + (base + level) % 8;
+          for (n_ci = 0; n_ci < 8; n_ci++)
+            set_descs.push_back(shaped_desc(plan, n % 10, 1'b0, 0, n, m, m, n_ci));
+        end
+        add_set(plan, set_descs);
+      end
+    end
+    run_batch(first);
+
+    // Y = 1 (cell 0, CORESET 2), three random Y values of cell 1, and common sets
+    first = plans.size();
+    for (int unsigned k = 0; k < 3; k++) begin
+      plan = new_plan(k);
+      for (int unsigned n = 1; n <= 256; n++) begin
+        set_descs.delete();
+        for (int unsigned coreset = 0; coreset < NumCoresets; coreset++) begin
+          if (k != 1 && coreset != 2) continue;
+          for (int unsigned base = 0; base < 8; base++) begin
+            for (int unsigned level = 0; level < NumLevels; level++)
+              m[level] = 1 + (base + level) % 8;
+            for (n_ci = 0; n_ci < ((k == 2) ? 1 : 8); n_ci++)
+              set_descs.push_back(shaped_desc(plan, n % 10, k == 2, coreset, n, m, m, n_ci));
+          end
+        end
+        add_set(plan, set_descs);
+      end
+    end
+    run_batch(first);
+
+    report_rate("sweep");
+    settle();
+  endtask
+
+  // Reset while every stage of the engine holds a descriptor, with the stream stalled or
+  // running, then traffic from the first cycle after reset
+  task automatic test_reset_full();
+    hash_plan plan;
+    desc_t set_descs[$];
+    desc_t d;
+    y_req_t request;
+    int unsigned first;
+    int unsigned cell_index;
+    int unsigned coreset;
+    int unsigned waited;
+    int unsigned in_flight_at_reset;
+    longint unsigned released;
+    // Port register, two queue entries, 20 set-up stages and the stream's descriptor register
+    int unsigned capacity = 24;
+    for (int unsigned c = 0; c < Cells; c++) random_cell(c);
+    for (int unsigned round = 0; round < 12; round++) begin
+      bit stalled = (round % 2 == 0);
+
+      // Fill: busy descriptors, some with an empty level, marked by their vids
+      first = plans.size();
+      cell_index = $urandom % Cells;
+      advance_time(cell_index);
+      plan = new_plan(cell_index);
+      for (int unsigned set = 0; set < 4; set++) begin
+        set_descs.delete();
+        for (int unsigned part = 0; part < 10; part++) begin
+          d = busy_desc(plan, set, set == 0, $urandom % NumCoresets, $urandom % 8);
+          if (part % 3 == 2) d.n_cce = NCceW'(8 + $urandom % 8);
+          d.vids = 16'hDEAD;
+          set_descs.push_back(d);
+        end
+        add_set(plan, set_descs);
+      end
+      ready_percent = stalled ? 0 : 100;
+      y_gap_percent = 0;
+      desc_gap_percent = 0;
+      fork
+        run_plans(first);
+      join_none
+      waited = 0;
+      while (descs_in_flight() < capacity && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(descs_in_flight() >= capacity,
+            $sformatf("round %0d: %0d descriptors in flight before the reset, expected %0d",
+                      round, descs_in_flight(), capacity));
+      if (stalled) repeat ($urandom % 20) @(negedge clk);
+
+      in_flight_at_reset = descs_in_flight();
+
+      // Two or more edges in reset, so the old drivers have let go before it ends
+      reset_dut(2 + $urandom % 4);
+      released = cycle;
+      first_desc_cycle = 0;
+      first_y_cycle = 0;
+      ready_percent = 100;
+      while (plans.size() % NumContexts != 0) begin
+        hash_plan filler = new_plan(0);
+        filler.done = 1'b1;
+      end
+
+      // New plan on tag 0: a common set and a user-specific set
+      cell_index = $urandom % Cells;
+      advance_time(cell_index);
+      coreset = $urandom % NumCoresets;
+      plan = new_plan(cell_index);
+      set_descs = '{fixed_desc(plan, 0, 1'b1, $urandom % NumCoresets, 1 + $urandom % 256,
+                               levels(2, 2, 2, 2, 2), levels(4, 4, 4, 4, 4), 0)};
+      add_set(plan, set_descs);
+      set_descs = '{busy_desc(plan, 1, 1'b0, coreset, $urandom % 8),
+                    fixed_desc(plan, 1, 1'b0, coreset, 8, levels(1, 2, 3, 4, 5),
+                               levels(8, 8, 8, 8, 8), $urandom % 8),
+                    busy_desc(plan, 1, 1'b0, coreset, $urandom % 8)};
+      add_set(plan, set_descs);
+      request = '0;
+      request.tag = TagW'(plan.tag);
+      request.cell_index = CellW'(cell_index);
+      request.coreset = CoresetW'(coreset);
+      request.frame = plan.frame;
+      request.slot = plan.slot;
+      request.restart = 1'b1;
+
+      // First access: Y request and common descriptor together, a user-specific descriptor
+      // ahead of its Y request, or the Y request alone
+      case (round % 3)
+        0: begin
+          fork
+            send_y(request, reset_count);
+            send_desc(plan.descs[0], plan.number, reset_count);
+          join
+          for (int unsigned i = 1; i < plan.descs.size(); i++)
+            send_desc(plan.descs[i], plan.number, reset_count);
+        end
+        1: begin
+          fork
+            for (int unsigned i = 1; i < plan.descs.size(); i++)
+              send_desc(plan.descs[i], plan.number, reset_count);
+            begin
+              repeat (20) @(negedge clk);
+              send_y(request, reset_count);
+            end
+          join
+          send_desc(plan.descs[0], plan.number, reset_count);
+        end
+        default: begin
+          send_y(request, reset_count);
+          foreach (plan.descs[i]) send_desc(plan.descs[i], plan.number, reset_count);
+        end
+      endcase
+      y_flag[cell_index][coreset] = 1'b1;
+      plan.y_sent = 1'b1;
+      plan.descs_sent = 1'b1;
+      update_done(plan.number);
+      wait fork;
+      waited = 0;
+      while (!plan.done && !finished && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(plan.done, $sformatf("round %0d: plan after the reset did not drain", round));
+      settle();
+      $display("%s", $sformatf(
+               {"reset_full round %0d: %0s stream, %0d descriptors in flight at the reset,",
+                " first Y and descriptor taken %0d and %0d cycles after release"},
+               round, stalled ? "stalled" : "running", in_flight_at_reset,
+               first_y_cycle - released, first_desc_cycle - released));
+    end
+  endtask
+
   initial begin
     longint unsigned watchdog_arg;
     int unsigned gating_arg;
@@ -1222,7 +1688,7 @@ module tb_hash;
     for (int unsigned c = 0; c < MaxCells; c++) cell_cfg[c] = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "directed";
     if ($value$plusargs("GATING=%d", gating_arg)) gating_on = (gating_arg != 0);
-    watchdog_limit = 2_000_000;
+    watchdog_limit = (test_name == "sweep") ? 4_000_000 : 2_000_000;
     if ($value$plusargs("WATCHDOG=%d", watchdog_arg)) watchdog_limit = watchdog_arg;
     $display("hash %s: watchdog %0d cycles, clock gating %0s", test_name, watchdog_limit,
              gating_on ? "on" : "off");
@@ -1246,6 +1712,9 @@ module tb_hash;
       "throughput_target1": test_throughput_target1();
       "random": test_random(400, 1'b0);
       "reset_traffic": test_random(300, 1'b1);
+      "degenerate": test_degenerate();
+      "sweep": test_sweep();
+      "reset_full": test_reset_full();
       default: close_test($sformatf("unknown test %s", test_name));
     endcase
     close_test("");

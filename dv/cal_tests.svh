@@ -1290,13 +1290,30 @@ function automatic longint unsigned plan_timing_worst(output int unsigned unfini
   return worst;
 endfunction
 
+// Target 1 with small parts: each set has one or two candidates at each of two neighbouring
+// levels, on the occasions and DCI sizes of worst_cell
+function automatic cell_cfg_t small_part_cell(int unsigned numerology);
+  cell_cfg_t cfg = worst_cell(numerology, 1'b0);
+  for (int k = 0; k < NumSets; k++) begin
+    int unsigned low = k % 4;
+    cfg.sets[k].m = '0;
+    cfg.sets[k].m[low] = 4'(1 + k % 2);
+    cfg.sets[k].m[low+1] = 4'(1 + (k / 2) % 2);
+  end
+  return cfg;
+endfunction
+
 task automatic target1_variant(input string variant, input bit all_256, input bit drx,
-                               input bit one_group, inout longint unsigned overall);
+                               input bit one_group, input bit small_parts,
+                               inout longint unsigned overall);
   longint unsigned worst;
   int unsigned unfinished;
+  longint unsigned stream_cycles = 0;
+  longint unsigned candidates = 0;
+  longint unsigned items = 0;
   if (one_group) begin
     // Cell 0 schedules the other seven, each with cell 0's rows and its own n_CI
-    fw_cfg[0] = worst_cell(3, all_256);
+    fw_cfg[0] = small_parts ? small_part_cell(3) : worst_cell(3, all_256);
     for (int c = 1; c < Cells; c++) fw_cfg[c] = carrier_copy(fw_cfg[0], 0, c);
     fw_configure_cells(8'h01);
     fw_configure_cells(all_cells() & 8'hFE);
@@ -1314,7 +1331,18 @@ task automatic target1_variant(input string variant, input bit all_256, input bi
   plan_timing_reset();
   plan_timing_on = 1'b1;
   u_timing.throttle = 1'b0;
-  u_timing.run_slots(drx ? 1 : 3, 12000);
+
+  // One window of the tracker probe per slot, which holds one plan when one cell schedules all
+  for (int b = 0; b < (drx ? 1 : 3); b++) begin
+    tracker_items = 0;
+    tracker_candidates = 0;
+    tracker_probe_on = 1'b1;
+    u_timing.run_slot(b, 12000);
+    tracker_probe_on = 1'b0;
+    if (tracker_items != 0) stream_cycles += tracker_last - tracker_first + 1;
+    candidates += tracker_candidates;
+    items += tracker_items;
+  end
   u_timing.throttle = 1'b1;
   wait_drained(32);
   plan_timing_on = 1'b0;
@@ -1327,7 +1355,12 @@ task automatic target1_variant(input string variant, input bit all_256, input bi
   check(unfinished == 0, $sformatf("target1 %s: %0d plans sent nothing", variant, unfinished));
   $display("TARGET1 variant=%s worst_cycles=%0d limit=%0d %s", variant, worst, Target1Limit,
            (worst <= Target1Limit && unfinished == 0) ? "PASS" : "FAIL");
+  if (one_group)
+    $display("TARGET1 variant=%s tracker_candidates=%0d set_ends=%0d stream_cycles=%0d %s%0.3f",
+             variant, candidates, items - candidates, stream_cycles, "candidates_per_cycle=",
+             real'(candidates) / real'(stream_cycles > 0 ? stream_cycles : 1));
   check(worst <= Target1Limit, $sformatf("target1 %s: %0d cycles", variant, worst));
+  check(items > 0, $sformatf("target1 %s: candidates seen at the tracker", variant));
   if (worst > overall) overall = worst;
 endtask
 
@@ -1341,11 +1374,14 @@ task automatic test_target1();
   u_lanes.max_latency = 14000;
   u_lanes.capacity = 8192;
   for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 3, 200, 0);
-  target1_variant("a", 1'b0, 1'b0, 1'b0, overall);
-  target1_variant("b", 1'b1, 1'b0, 1'b0, overall);
+  target1_variant("a", 1'b0, 1'b0, 1'b0, 1'b0, overall);
+  target1_variant("b", 1'b1, 1'b0, 1'b0, 1'b0, overall);
   for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 3, 300, 0);
-  target1_variant("c", 1'b0, 1'b1, 1'b0, overall);
-  if (CrossCarrier) target1_variant("d", 1'b0, 1'b0, 1'b1, overall);
+  target1_variant("c", 1'b0, 1'b1, 1'b0, 1'b0, overall);
+  if (CrossCarrier) begin
+    target1_variant("d", 1'b0, 1'b0, 1'b1, 1'b0, overall);
+    target1_variant("e", 1'b0, 1'b0, 1'b1, 1'b1, overall);
+  end
   if (model.worst_plan_cycles > overall) overall = model.worst_plan_cycles;
   $display("TARGET1 worst_cycles=%0d model_worst_cycles=%0d cell=%0d limit=%0d %s", overall,
            model.worst_plan_cycles, model.worst_plan_cell, Target1Limit,

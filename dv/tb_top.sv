@@ -255,6 +255,28 @@ module tb_top;
   bit plan_open[8][128];
   bit plan_timing_on;
 
+  // Candidate stream from the hash engine into the tracker. The gate-level runs define
+  // CAL_GATE_LEVEL, because the flat netlist has no unit hierarchy to probe.
+  logic tracker_cand_valid;
+  logic tracker_cand_ready;
+  logic tracker_set_end;
+`ifdef CAL_GATE_LEVEL
+  assign tracker_cand_valid = 1'b0;
+  assign tracker_cand_ready = 1'b0;
+  assign tracker_set_end = 1'b0;
+`else
+  assign tracker_cand_valid = u_dut.u_top.u_tracker.cand_valid;
+  assign tracker_cand_ready = u_dut.u_top.u_tracker.cand_ready;
+  assign tracker_set_end = u_dut.u_top.u_tracker.cand.set_end;
+`endif
+
+  // Handshakes counted while the probe is on, between the first and the last of a window
+  bit tracker_probe_on;
+  longint unsigned tracker_first;
+  longint unsigned tracker_last;
+  longint unsigned tracker_items;
+  longint unsigned tracker_candidates;
+
   // Clock enable duty
   bit duty_on;
   longint unsigned duty_cycles;
@@ -376,6 +398,14 @@ module tb_top;
       end
       ce_stalled = ce_tvalid && !ce_tready;
       ce_stalled_beat = {ce_tdata, ce_tkeep, ce_tuser, ce_tlast};
+    end
+
+    if (tracker_probe_on && rst_n && unit_clk_en[2] && tracker_cand_valid && tracker_cand_ready)
+    begin
+      if (tracker_items == 0) tracker_first = cycle;
+      tracker_last = cycle;
+      tracker_items++;
+      if (!tracker_set_end) tracker_candidates++;
     end
 
     if (|job_tvalid || ce_tvalid) quiet_cycles = 0;

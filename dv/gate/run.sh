@@ -10,10 +10,10 @@ here=$(dirname "$(realpath "$0")")
 mkdir -p "$out"
 
 seed=1
-defines=""
+defines="${SIM_DEFINE:--D}CAL_GATE_LEVEL"
 if [ "$build" = reduced ]; then
   seed=2
-  defines="${SIM_DEFINE:--D}CAL_REDUCED"
+  defines="$defines ${SIM_DEFINE:--D}CAL_REDUCED"
 fi
 
 # Packages that the testbench imports, the netlist, the memories and the cells

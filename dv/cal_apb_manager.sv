@@ -32,9 +32,18 @@ module cal_apb_manager (
   int unsigned aborted_accesses;
   int unsigned idle_percent = 0;
 
+  // Transfers whose setup phase directly follows the access phase of another transfer, in all
+  // and where the two came from different sources
+  int unsigned back_to_back;
+  int unsigned handovers;
+  int unsigned last_source;
+  bit bus_idle = 1'b1;
+
   // One process runs the bus. Callers queue a request and wait for their ticket, which keeps
-  // every call site small where the simulator inlines tasks.
+  // every call site small where the simulator inlines tasks. Requests are served in the order
+  // they were queued, whichever process queued them.
   bit [52:0] requests[$];
+  int unsigned request_sources[$];
   bit [31:0] response_rdata[int unsigned];
   bit [1:0] response_flags[int unsigned];
   int unsigned tickets_issued;
@@ -53,6 +62,7 @@ module cal_apb_manager (
   initial begin
     forever begin
       bit [52:0] request;
+      int unsigned source;
       bit [31:0] rdata;
       bit error;
       bit done;
@@ -63,13 +73,22 @@ module cal_apb_manager (
       // order they ran, so a drop and a rise in one step left psel low on back-to-back accesses.
       if (requests.size() == 0) begin
         psel <= 1'b0;
+        bus_idle = 1'b1;
         while (requests.size() == 0) @(posedge clk);
       end
       request = requests.pop_front();
+      source = request_sources.pop_front();
       if (idle_percent != 0 && ($urandom % 100) < idle_percent) begin
         psel <= 1'b0;
+        bus_idle = 1'b1;
         do @(posedge clk); while (idle_percent != 0 && ($urandom % 100) < idle_percent);
       end
+      if (!bus_idle) begin
+        back_to_back++;
+        if (source != last_source) handovers++;
+      end
+      bus_idle = 1'b0;
+      last_source = source;
       rdata = '0;
       error = 1'b0;
       done = 1'b0;
@@ -91,6 +110,7 @@ module cal_apb_manager (
         @(posedge clk);
         if (!rst_n) begin
           aborted_accesses++;
+          bus_idle = 1'b1;
           break;
         end
         if (pready) begin
@@ -117,9 +137,10 @@ module cal_apb_manager (
   // Returns done = 0 when reset cut the access short or pready never came.
   task automatic access(input bit write, input bit [15:0] addr, input bit [31:0] wdata,
                         input bit [3:0] strb, output bit [31:0] rdata, output bit error,
-                        output bit done);
+                        output bit done, input int unsigned source = 0);
     int unsigned ticket = tickets_issued++;
     requests.push_back({write, addr, wdata, strb});
+    request_sources.push_back(source);
     wait (tickets_done > ticket);
     rdata = response_rdata[ticket];
     {done, error} = response_flags[ticket];

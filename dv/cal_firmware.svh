@@ -6,12 +6,17 @@ bit [7:0] fw_active;
 int unsigned fw_epoch;
 bit fw_configured[8];
 
-// Register access
+// Register access. The source tells the APB manager which process asked, so that it can count
+// transfers of one process that follow another's with no idle cycle.
+
+localparam int unsigned SourceFirmware = 0;
+localparam int unsigned SourceOutcomes = 1;
 
 task automatic apb_access(input bit write, input bit [15:0] addr, input bit [31:0] wdata,
-                          input bit [3:0] strb, output bit [31:0] rdata, output bit error);
+                          input bit [3:0] strb, output bit [31:0] rdata, output bit error,
+                          input int unsigned source = SourceFirmware);
   bit done;
-  u_apb.access(write, addr, wdata, strb, rdata, error, done);
+  u_apb.access(write, addr, wdata, strb, rdata, error, done, source);
   if (!done && rst_n) abort_test = 1'b1;
 endtask
 
@@ -27,9 +32,10 @@ task automatic wr_strobe(input bit [15:0] addr, input bit [31:0] data, input bit
   apb_access(1'b1, addr, data, strb, unused, error);
 endtask
 
-task automatic rd(input bit [15:0] addr, output bit [31:0] data);
+task automatic rd(input bit [15:0] addr, output bit [31:0] data,
+                  input int unsigned source = SourceFirmware);
   bit error;
-  apb_access(1'b0, addr, 32'd0, 4'd0, data, error);
+  apb_access(1'b0, addr, 32'd0, 4'd0, data, error, source);
 endtask
 
 // A write whose pslverr the test states on top of the model's own check

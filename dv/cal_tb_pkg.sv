@@ -319,6 +319,50 @@ package cal_tb_pkg;
     return ReasonNone;
   endfunction
 
+  // Rules checked at the swap, for a commit of next on cell_index against the active banks. An
+  // unconfigured cell has no active bank, so it is neither a scheduling cell nor a member.
+
+  function automatic int unsigned group_variants(cell_cfg_t banks[8], bit configured[8],
+                                                 int unsigned cells, int unsigned cell_index,
+                                                 cell_cfg_t next);
+    /* verilator no_inline_task */
+    bit [1:0][255:0] variants;
+    int unsigned lead_index = next.scheduled ? int'(next.sched_cell) : cell_index;
+    cell_cfg_t lead = (lead_index == cell_index) ? next : banks[lead_index];
+    variants = '0;
+    for (int k = 0; k < NumSets; k++) begin
+      if (!lead.sets[k].enable) continue;
+      for (int d = 0; d < cells; d++) begin
+        cell_cfg_t bank = (d == cell_index) ? next : banks[d];
+        bit member = (d == lead_index) || (d == cell_index) ||
+            (configured[d] && bank.scheduled && bank.sched_cell == lead_index);
+        if (!member || !bank.sets[k].enable) continue;
+        variants[lead.sets[k].scrambling_class][bank.sets[k].dci_size0] = 1'b1;
+        if (bank.sets[k].dci_size1 != 0)
+          variants[lead.sets[k].scrambling_class][bank.sets[k].dci_size1] = 1'b1;
+      end
+    end
+    return $countones(variants);
+  endfunction
+
+  function automatic int unsigned swap_reason(cell_cfg_t banks[8], bit configured[8],
+                                              int unsigned cells, bit cross_carrier,
+                                              int unsigned cell_index, cell_cfg_t next);
+    /* verilator no_inline_task */
+    if (next.scheduled) begin
+      int unsigned lead_index = next.sched_cell;
+      if (!cross_carrier || lead_index == cell_index || lead_index >= cells)
+        return ReasonScheduling;
+      if (!configured[lead_index] || banks[lead_index].scheduled) return ReasonScheduling;
+      for (int d = 0; d < cells; d++)
+        if (d != cell_index && configured[d] && banks[d].scheduled &&
+            banks[d].sched_cell == cell_index)
+          return ReasonScheduling;
+    end
+    if (group_variants(banks, configured, cells, cell_index, next) > 16) return ReasonVariants;
+    return ReasonNone;
+  endfunction
+
   // Random configurations
 
   function automatic gen_knobs_t default_knobs(int unsigned numerology);

@@ -107,8 +107,8 @@ task automatic read_outcomes(input bit every_cell = 1'b0);
     if (!fresh && !every_cell) continue;
     outcome_count_seen[c] = model.outcome_count[c];
     if (fresh && model.outcome_settled(c, cycle)) outcomes_compared++;
-    rd(counter_reg(c, OffLastPlan), data);
-    rd(counter_reg(c, OffLastPlanSlot), data);
+    rd(counter_reg(c, OffLastPlan), data, SourceOutcomes);
+    rd(counter_reg(c, OffLastPlanSlot), data, SourceOutcomes);
   end
   if (state_reads) read_states();
 endtask
@@ -121,22 +121,15 @@ task automatic read_states();
   u_lanes.paused = 1'b1;
   while (res_tvalid) @(posedge clk);
   repeat (32) @(posedge clk);
-  for (int c = 0; c < Cells; c++) rd(counter_reg(c, OffCellState), data);
+  for (int c = 0; c < Cells; c++) rd(counter_reg(c, OffCellState), data, SourceOutcomes);
   u_lanes.paused = was_paused;
 endtask
 
-// Outcome reads and random firmware take turns on the bus. With both calling the APB manager at
-// once, the flagship random run stalled an access under Verilator (coverage builds) though not
-// under the simulator.
-bit outcome_reading;
-bit firmware_busy;
-
+// The reads share the bus with random firmware, so the two meet back to back
 task automatic settle_and_read(input int unsigned budget);
   for (int i = 0; i < budget && !block_settled(); i++) @(posedge clk);
-  if (block_settled() && !firmware_busy) begin
-    outcome_reading = 1'b1;
+  if (block_settled()) begin
     read_outcomes(outcome_checks % 64 == 0);
-    outcome_reading = 1'b0;
   end else begin
     outcome_skips++;
   end
@@ -200,6 +193,9 @@ task automatic end_test();
   check(u_lanes.id_reuse_errors == 0,
         $sformatf("%0d job ids reused while outstanding", u_lanes.id_reuse_errors));
   check(u_apb.stuck_accesses == 0, $sformatf("%0d APB accesses stuck", u_apb.stuck_accesses));
+  check(apb_back_to_back_pins == u_apb.back_to_back,
+        $sformatf("%0d back-to-back APB transfers at the pins, %0d sent", apb_back_to_back_pins,
+                  u_apb.back_to_back));
   outcomes_recorded += model.outcomes.size();
   model.outcomes.delete();
   note($sformatf("plan outcomes: %0d carrier records, %0d compared between slots, %0d skipped",
@@ -1412,18 +1408,34 @@ function automatic int unsigned random_limit_mode();
   return LimitAny;
 endfunction
 
+// Outcome of the rules checked at the swap for a commit of cfg on a cell, with the active banks
+// as they are now
+function automatic int unsigned expected_swap(int unsigned cell_index, cell_cfg_t cfg);
+  return swap_reason(fw_cfg, fw_configured, Cells, CrossCarrier, cell_index, cfg);
+endfunction
+
+// A new configuration in the cell's present role that the swap will take. A scheduling cell's
+// new size pool can push its group past 16 variants together with the sizes its members keep, so
+// such a draw is retried, and the last resort is the active configuration with new M values.
 function automatic cell_cfg_t random_for_role(int unsigned cell_index);
   cell_cfg_t cfg;
-  gen_knobs_t knobs = default_knobs(fw_cfg[cell_index].numerology);
-  knobs.dense_percent = urange(50, 95);
-  knobs.limit_mode = random_limit_mode();
-  if (fw_cfg[cell_index].scheduled) begin
-    cfg = member_limits(scheduled_member(fw_cfg[fw_cfg[cell_index].sched_cell],
-                                         fw_cfg[cell_index].sched_cell, $urandom % 8, 8));
-    cfg.numerology = fw_cfg[cell_index].numerology;
-  end else begin
-    cfg = random_cell(knobs);
+  for (int attempt = 0; attempt < 8; attempt++) begin
+    gen_knobs_t knobs = default_knobs(fw_cfg[cell_index].numerology);
+    knobs.dense_percent = urange(50, 95);
+    knobs.limit_mode = random_limit_mode();
+    if (fw_cfg[cell_index].scheduled) begin
+      cfg = member_limits(scheduled_member(fw_cfg[fw_cfg[cell_index].sched_cell],
+                                           fw_cfg[cell_index].sched_cell, $urandom % 8, 8));
+      cfg.numerology = fw_cfg[cell_index].numerology;
+    end else begin
+      cfg = random_cell(knobs);
+    end
+    if (shadow_reason(cfg) == ReasonNone && expected_swap(cell_index, cfg) == ReasonNone)
+      return cfg;
   end
+  cfg = fw_cfg[cell_index];
+  for (int k = 0; k < NumSets; k++)
+    for (int level = 0; level < NumLevels; level++) cfg.sets[k].m[level] = 4'(urange(0, 8));
   return cfg;
 endfunction
 
@@ -1458,52 +1470,81 @@ task automatic settle_commit(input int unsigned cell_index);
   u_timing.held[cell_index] = 1'b0;
 endtask
 
-task automatic random_firmware();
+int unsigned swap_refusals;
+
+// Commits a shadow already written and checks the outcome that the rules predict: refused at
+// the request, withdrawn, refused at the swap or taken. Only this process commits during the
+// random run, so fw_cfg holds the active banks until the swap.
+task automatic random_commit(input int unsigned cell_index, input cell_cfg_t cfg,
+                             input bit withdraw, output bit taken);
   bit [31:0] status;
+  int unsigned request_code = shadow_reason(cfg);
+  int unsigned swap_code = expected_swap(cell_index, cfg);
+  bit [31:0] refusal_bits;
+
+  // A withdrawal must also reach the block before the cell's next tick
+  hold_ticks(1'b1);
+  fw_request_commit(cell_index, status);
+  refusal_bits = status & 32'hFC;
+  if (withdraw && status[0]) wr(cell_reg(cell_index, OffCommit), 32'd0);
+  hold_ticks(1'b0);
+  if (request_code != ReasonNone) begin
+    check(!status[0] && status[2] && !status[3] && status[7:4] == 4'(request_code),
+          $sformatf("cell %0d refused at the request with code %0d, CELL_STATUS 0x%08h",
+                    cell_index, request_code, status));
+    taken = 1'b0;
+    return;
+  end
+  check(status[0], $sformatf("cell %0d commit request accepted, CELL_STATUS 0x%08h", cell_index,
+                             status));
+  if (status[0]) settle_commit(cell_index);
+  fw_wait_commit(cell_index, 400, status);
+  if (withdraw) begin
+    check((status & 32'hFC) == refusal_bits,
+          $sformatf("cell %0d withdrawal left CELL_STATUS 0x%08h", cell_index, status));
+    taken = 1'b0;
+  end else if (swap_code != ReasonNone) begin
+    check(status[2] && status[3] && status[7:4] == 4'(swap_code),
+          $sformatf("cell %0d refused at the swap with code %0d, CELL_STATUS 0x%08h", cell_index,
+                    swap_code, status));
+    swap_refusals++;
+    taken = 1'b0;
+  end else begin
+    check(status[1] && !status[2], $sformatf("cell %0d commit taken, CELL_STATUS 0x%08h",
+                                             cell_index, status));
+    taken = 1'b1;
+  end
+endtask
+
+task automatic random_firmware();
   while (!random_stop) begin
     int unsigned cell_index = $urandom % Cells;
     int unsigned action = $urandom % 100;
+    bit taken;
     repeat (urange(200, 4000)) @(posedge clk);
     if (random_stop) break;
-    wait (!outcome_reading);
-    firmware_busy = 1'b1;
     if (action < 40) begin
       cell_cfg_t next = random_for_role(cell_index);
-      bit withdraw = chance(5);
       fw_update_cell(cell_index, next);
-      fw_cfg[cell_index] = next;
-
-      // A withdrawal must also reach the block before the cell's next tick
-      hold_ticks(1'b1);
-      fw_request_commit(cell_index, status);
-      if (withdraw && status[0]) wr(cell_reg(cell_index, OffCommit), 32'd0);
-      hold_ticks(1'b0);
-      if (status[0]) settle_commit(cell_index);
-      fw_wait_commit(cell_index, 400, status);
+      random_commit(cell_index, next, chance(5), taken);
+      if (taken) fw_cfg[cell_index] = next;
     end else if (action < 48) begin
       cell_cfg_t bad = break_rule(fw_cfg[cell_index], urange(1, 15));
       fw_update_cell(cell_index, bad);
-      hold_ticks(1'b1);
-      fw_request_commit(cell_index, status);
-      hold_ticks(1'b0);
-      if (status[0]) settle_commit(cell_index);
-      fw_wait_commit(cell_index, 400, status);
-      if (status[1] && !status[2]) fw_cfg[cell_index] = bad;
+      random_commit(cell_index, bad, 1'b0, taken);
+      if (taken) fw_cfg[cell_index] = bad;
       else fw_update_cell(cell_index, fw_cfg[cell_index]);
     end else if (action < 52 && Cells > 1 && CrossCarrier) begin
-      // Role change, which the swap may refuse
+      // Role change, which the swap refuses on purpose when the scheduler is the cell itself or
+      // scheduled, when the cell schedules others, or when the group passes 16 variants
       cell_cfg_t next = fw_cfg[cell_index];
       int unsigned scheduler = $urandom % Cells;
       if (next.scheduled) next.scheduled = 1'b0;
       else next = member_limits(scheduled_member(fw_cfg[scheduler], scheduler, $urandom % 8, 8));
       next.numerology = fw_cfg[cell_index].numerology;
       fw_update_cell(cell_index, next);
-      hold_ticks(1'b1);
-      fw_request_commit(cell_index, status);
-      hold_ticks(1'b0);
-      if (status[0]) settle_commit(cell_index);
-      fw_wait_commit(cell_index, 400, status);
-      if (status[1] && !status[2]) fw_cfg[cell_index] = next;
+      random_commit(cell_index, next, 1'b0, taken);
+      if (taken) fw_cfg[cell_index] = next;
       else fw_update_cell(cell_index, fw_cfg[cell_index]);
     end else if (action < 70) begin
       hold_ticks(1'b1);
@@ -1525,7 +1566,6 @@ task automatic random_firmware();
     end else begin
       wr(RegIrqEnable, $urandom);
     end
-    firmware_busy = 1'b0;
   end
   random_firmware_done = 1'b1;
 endtask
@@ -1632,7 +1672,10 @@ task automatic test_random_slots();
                             " slots_with_rollback=%0d slots_with_common_overflow=%0d",
                             " outcomes_compared=%0d"}, shard, drop_slots, carrier_drop_slots,
                            share, rollback_slots, overflow_slots, outcomes_compared));
+  $display("TARGET2 shard=%s apb_back_to_back=%0d apb_handovers=%0d swap_refusals=%0d", shard,
+           u_apb.back_to_back, u_apb.handovers, swap_refusals);
   check(model.plans_checked > 0, "random_slots checked some plans");
+  check(u_apb.handovers > 0, "outcome reads and firmware met back to back on the bus");
   check(outcomes_compared > 0, "random_slots compared plan outcomes");
   if (CrossCarrier && sched_mask != 0)
     check(carrier_drop_slots > 0, "a scheduled carrier dropped parts in some slot");

@@ -249,6 +249,10 @@ module tb_top;
   bit [22:0] buffered_tick[$];
   bit apb_bypass_next;
 
+  // Back-to-back APB transfers seen at the pins, a setup phase right after a completed access
+  bit apb_done_before;
+  int unsigned apb_back_to_back_pins;
+
   // Plan timing seen at the ports, by cell and slot
   longint unsigned plan_tick_cycle[8][128];
   longint unsigned plan_done_cycle[8][128];
@@ -293,6 +297,8 @@ module tb_top;
     int unsigned job_slot;
 
     tick_seen = 1'b0;
+    if (psel && !penable && apb_done_before) apb_back_to_back_pins++;
+    apb_done_before = psel && penable && pready === 1'b1;
     if (trace_from != 0 && cycle == trace_from) trace = 1'b1;
     if (dump_at != 0 && cycle == dump_at) dump_config();
     if (!reset_seen) begin

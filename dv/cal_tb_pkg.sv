@@ -409,58 +409,87 @@ package cal_tb_pkg;
     bit [3:0] prios[$];
     int unsigned slots[$];
     int unsigned size_count;
+    int unsigned draw;
+    int unsigned other;
 
+    // Every draw goes through a local before it reaches the record. Under Verilator, an
+    // assignment to a field that crosses a 32-bit word of a packed record evaluates its right
+    // side once per word, so a draw written straight into such a field mixes two draws.
     cfg = '0;
 
     // Settings
     cfg.numerology = 3'(knobs.numerology);
-    cfg.rnti = 16'(urange(1, 16'hFFFF));
-    cfg.cell_id = 10'($urandom);
+    draw = urange(1, 16'hFFFF);
+    cfg.rnti = 16'(draw);
+    draw = $urandom;
+    cfg.cell_id = 10'(draw);
     if (chance(70)) begin
       cfg.hash_d = 17'(NrHashD);
       cfg.hash_a[0] = 17'(NrHashA0);
       cfg.hash_a[1] = 17'(NrHashA1);
       cfg.hash_a[2] = 17'(NrHashA2);
     end else begin
-      cfg.hash_d = 17'(urange(2, 17'h1FFFF));
-      for (int p = 0; p < NumCoresets; p++) cfg.hash_a[p] = 17'($urandom % cfg.hash_d);
+      other = urange(2, 17'h1FFFF);
+      cfg.hash_d = 17'(other);
+      for (int p = 0; p < NumCoresets; p++) begin
+        draw = $urandom % other;
+        cfg.hash_a[p] = 17'(draw);
+      end
     end
-    cfg.n_ci = 3'($urandom);
-    cfg.switch_delay = chance(70) ? 4'(urange(0, 3)) : 4'($urandom);
-    cfg.skip_delay = chance(70) ? 4'(urange(0, 3)) : 4'($urandom);
-    cfg.fallback_delay = chance(70) ? 4'(urange(0, 3)) : 4'($urandom);
-    cfg.fallback_timer = chance(30) ? 16'd0 : 16'(urange(1, 40));
-    for (int i = 0; i < 3; i++) cfg.skip_duration[i] = chance(10) ? 8'd0 : 8'(urange(1, 12));
+    draw = $urandom;
+    cfg.n_ci = 3'(draw);
+    draw = chance(70) ? urange(0, 3) : $urandom;
+    cfg.switch_delay = 4'(draw);
+    draw = chance(70) ? urange(0, 3) : $urandom;
+    cfg.skip_delay = 4'(draw);
+    draw = chance(70) ? urange(0, 3) : $urandom;
+    cfg.fallback_delay = 4'(draw);
+    draw = chance(30) ? 0 : urange(1, 40);
+    cfg.fallback_timer = 16'(draw);
+    for (int i = 0; i < 3; i++) begin
+      draw = chance(10) ? 0 : urange(1, 12);
+      cfg.skip_duration[i] = 8'(draw);
+    end
 
     case (knobs.limit_mode)
       LimitLoose: begin
-        cfg.cand_limit = 11'd1000;
-        cfg.cce_limit = 12'd2048;
+        draw = 1000;
+        other = 2048;
       end
       LimitMedium: begin
-        cfg.cand_limit = 11'(urange(60, 1000));
-        cfg.cce_limit = 12'(urange(60, 2048));
+        draw = urange(60, 1000);
+        other = urange(60, 2048);
       end
       LimitTight: begin
-        cfg.cand_limit = 11'(urange(0, 48));
-        cfg.cce_limit = 12'(urange(0, 64));
+        draw = urange(0, 48);
+        other = urange(0, 64);
       end
       default: begin
-        cfg.cand_limit = 11'(urange(0, 1000));
-        cfg.cce_limit = 12'(urange(0, 2048));
+        draw = urange(0, 1000);
+        other = urange(0, 2048);
       end
     endcase
+    cfg.cand_limit = 11'(draw);
+    cfg.cce_limit = 12'(other);
 
     // CORESETs
     for (int p = 0; p < NumCoresets; p++) begin
-      cfg.coreset[p].enable = (p == 0) || chance(70);
-      cfg.coreset[p].n_cce = random_n_cce(knobs.max_n_cce);
-      cfg.coreset[p].duration = 2'(urange(1, 3));
-      cfg.coreset[p].scrambling_id = 16'($urandom);
-      cfg.coreset[p].word2 = $urandom;
-      cfg.coreset[p].word3 = $urandom;
-      if (!cfg.coreset[p].enable && chance(30)) begin
-        cfg.coreset[p].n_cce = 9'($urandom);
+      bit enable;
+      enable = (p == 0) || chance(70);
+      cfg.coreset[p].enable = enable;
+      draw = random_n_cce(knobs.max_n_cce);
+      cfg.coreset[p].n_cce = 9'(draw);
+      draw = urange(1, 3);
+      cfg.coreset[p].duration = 2'(draw);
+      draw = $urandom;
+      cfg.coreset[p].scrambling_id = 16'(draw);
+      draw = $urandom;
+      cfg.coreset[p].word2 = draw;
+      draw = $urandom;
+      cfg.coreset[p].word3 = draw;
+      if (!enable && chance(30)) begin
+        draw = $urandom;
+        cfg.coreset[p].n_cce = 9'(draw);
         cfg.coreset[p].duration = 2'd0;
       end
     end
@@ -515,17 +544,25 @@ package cal_tb_pkg;
         s.symbols[occasion_symbol[first]] = 1'b1;
         for (int j = 0; j < occasion_count; j++)
           if (occasion_coreset[j] == s.coreset && chance(25)) s.symbols[occasion_symbol[j]] = 1'b1;
-        s.prio = prios.pop_front();
+        draw = prios.pop_front();
+        s.prio = 4'(draw);
         s.scrambling_class = chance(50);
-        s.group_mask = chance(90) ? 2'(urange(1, 3)) : 2'd0;
-        s.periodicity = random_periodicity(chance(knobs.dense_percent));
-        s.offset = 12'($urandom % s.periodicity);
-        s.duration = chance(80) ? 12'(urange(1, (s.periodicity < 3) ? s.periodicity : 3)) :
-            12'(urange(1, s.periodicity));
-        s.dci_size0 = sizes[$urandom % sizes.size()];
-        s.dci_size1 = chance(50) ? 8'd0 : sizes[$urandom % sizes.size()];
-        for (int level = 0; level < NumLevels; level++)
-          s.m[level] = chance(20) ? 4'd0 : 4'(urange(0, knobs.max_m));
+        draw = chance(90) ? urange(1, 3) : 0;
+        s.group_mask = 2'(draw);
+        other = random_periodicity(chance(knobs.dense_percent));
+        s.periodicity = 12'(other);
+        draw = $urandom % other;
+        s.offset = 12'(draw);
+        draw = chance(80) ? urange(1, (other < 3) ? other : 3) : urange(1, other);
+        s.duration = 12'(draw);
+        draw = sizes[$urandom % sizes.size()];
+        s.dci_size0 = 8'(draw);
+        draw = chance(50) ? 0 : sizes[$urandom % sizes.size()];
+        s.dci_size1 = 8'(draw);
+        for (int level = 0; level < NumLevels; level++) begin
+          draw = chance(20) ? 0 : urange(0, knobs.max_m);
+          s.m[level] = 4'(draw);
+        end
       end else if (chance(30)) begin
         // disabled rows may hold anything
         s = search_set_t'({$urandom, $urandom, $urandom, $urandom});
@@ -542,12 +579,17 @@ package cal_tb_pkg;
     /* verilator no_inline_task */
     cell_cfg_t cfg;
     bit [7:0] sizes[$];
+    int unsigned draw;
+
+    // Draws go through a local, as in random_cell
     cfg = base;
     cfg.scheduled = 1'b1;
     cfg.sched_cell = 3'(sched_cell);
     cfg.n_ci = 3'(n_ci);
-    cfg.rnti = 16'(urange(1, 16'hFFFF));
-    cfg.cell_id = 10'($urandom);
+    draw = urange(1, 16'hFFFF);
+    cfg.rnti = 16'(draw);
+    draw = $urandom;
+    cfg.cell_id = 10'(draw);
     for (int k = 0; k < NumSets; k++) begin
       if (!base.sets[k].enable) continue;
       sizes.push_back(base.sets[k].dci_size0);
@@ -556,12 +598,17 @@ package cal_tb_pkg;
     for (int k = 0; k < NumSets; k++) begin
       if (!base.sets[k].enable) continue;
       cfg.sets[k].enable = chance(75);
-      cfg.sets[k].group_mask = chance(90) ? 2'(urange(1, 3)) : 2'd0;
-      for (int level = 0; level < NumLevels; level++)
-        cfg.sets[k].m[level] = chance(20) ? 4'd0 : 4'(urange(0, max_m));
+      draw = chance(90) ? urange(1, 3) : 0;
+      cfg.sets[k].group_mask = 2'(draw);
+      for (int level = 0; level < NumLevels; level++) begin
+        draw = chance(20) ? 0 : urange(0, max_m);
+        cfg.sets[k].m[level] = 4'(draw);
+      end
       if (sizes.size() > 0) begin
-        cfg.sets[k].dci_size0 = sizes[$urandom % sizes.size()];
-        cfg.sets[k].dci_size1 = chance(50) ? 8'd0 : sizes[$urandom % sizes.size()];
+        draw = sizes[$urandom % sizes.size()];
+        cfg.sets[k].dci_size0 = 8'(draw);
+        draw = chance(50) ? 0 : sizes[$urandom % sizes.size()];
+        cfg.sets[k].dci_size1 = 8'(draw);
       end
     end
     return cfg;

@@ -555,32 +555,62 @@ function automatic cell_cfg_t refusal_base();
   return cfg;
 endfunction
 
-// Breaks exactly one validation rule, or two for the lowest-code case (code 0)
+// Breaks exactly one validation rule, or two for the lowest-code case (code 0). Draws go through
+// a local first, as in random_cell.
 function automatic cell_cfg_t break_rule(cell_cfg_t cfg, int unsigned code);
+  int unsigned draw;
+  int unsigned index;
   case (code)
-    ReasonNumerology: cfg.numerology = 3'(urange(4, 7));
-    ReasonPeriodicity: cfg.sets[1].periodicity = chance(50) ? 12'd0 : 12'(urange(2561, 4095));
+    ReasonNumerology: begin
+      draw = urange(4, 7);
+      cfg.numerology = 3'(draw);
+    end
+    ReasonPeriodicity: begin
+      draw = chance(50) ? 0 : urange(2561, 4095);
+      cfg.sets[1].periodicity = 12'(draw);
+    end
     ReasonOffset: begin
+      draw = chance(50) ? 20 : 21;
       cfg.sets[1].periodicity = 12'd20;
-      cfg.sets[1].offset = chance(50) ? 12'd20 : 12'd21;
+      cfg.sets[1].offset = 12'(draw);
     end
     ReasonDuration: begin
+      draw = chance(50) ? 0 : 11;
       cfg.sets[2].periodicity = 12'd10;
-      cfg.sets[2].duration = chance(50) ? 12'd0 : 12'd11;
+      cfg.sets[2].duration = 12'(draw);
     end
-    ReasonM: cfg.sets[1].m[urange(0, 4)] = 4'(urange(9, 15));
-    ReasonNcce: cfg.coreset[1].n_cce = chance(50) ? 9'd0 : 9'(urange(257, 511));
+    ReasonM: begin
+      index = urange(0, 4);
+      draw = urange(9, 15);
+      cfg.sets[1].m[index] = 4'(draw);
+    end
+    ReasonNcce: begin
+      draw = chance(50) ? 0 : urange(257, 511);
+      cfg.coreset[1].n_cce = 9'(draw);
+    end
     ReasonLimit: begin
-      if (chance(50)) cfg.cand_limit = 11'(urange(1001, 2047));
-      else cfg.cce_limit = 12'(urange(2049, 4095));
+      if (chance(50)) begin
+        draw = urange(1001, 2047);
+        cfg.cand_limit = 11'(draw);
+      end else begin
+        draw = urange(2049, 4095);
+        cfg.cce_limit = 12'(draw);
+      end
     end
     ReasonSymbol: begin
+      draw = 1 << urange(12, 13);
       cfg.coreset[2].duration = 2'd3;
-      cfg.sets[2].symbols = 14'(1 << urange(12, 13));
+      cfg.sets[2].symbols = 14'(draw);
     end
     ReasonHash: begin
-      if (chance(50)) cfg.hash_d = 17'(urange(0, 1));
-      else cfg.hash_a[urange(0, 2)] = cfg.hash_d + 17'(urange(0, 3));
+      if (chance(50)) begin
+        draw = urange(0, 1);
+        cfg.hash_d = 17'(draw);
+      end else begin
+        index = urange(0, 2);
+        draw = cfg.hash_d + urange(0, 3);
+        cfg.hash_a[index] = 17'(draw);
+      end
     end
     ReasonPriority: cfg.sets[2].prio = cfg.sets[1].prio;
     ReasonOccasions: cfg.sets[0].symbols = 14'h01FF;
@@ -1389,15 +1419,19 @@ endtask
 
 // Limits of a scheduled carrier, often tight enough that it drops parts
 function automatic cell_cfg_t member_limits(cell_cfg_t cfg);
+  int unsigned candidates = cfg.cand_limit;
+  int unsigned cces = cfg.cce_limit;
   case ($urandom % 4)
     0: begin
-      cfg.cand_limit = 11'(urange(0, 40));
-      cfg.cce_limit = 12'(urange(0, 64));
+      candidates = urange(0, 40);
+      cces = urange(0, 64);
     end
-    1: cfg.cand_limit = 11'(urange(0, 60));
-    2: cfg.cce_limit = 12'(urange(0, 80));
+    1: candidates = urange(0, 60);
+    2: cces = urange(0, 80);
     default: ;
   endcase
+  cfg.cand_limit = 11'(candidates);
+  cfg.cce_limit = 12'(cces);
   return cfg;
 endfunction
 
@@ -1419,6 +1453,7 @@ endfunction
 // such a draw is retried, and the last resort is the active configuration with new M values.
 function automatic cell_cfg_t random_for_role(int unsigned cell_index);
   cell_cfg_t cfg;
+  int unsigned m;
   for (int attempt = 0; attempt < 8; attempt++) begin
     gen_knobs_t knobs = default_knobs(fw_cfg[cell_index].numerology);
     knobs.dense_percent = urange(50, 95);
@@ -1434,8 +1469,12 @@ function automatic cell_cfg_t random_for_role(int unsigned cell_index);
       return cfg;
   end
   cfg = fw_cfg[cell_index];
-  for (int k = 0; k < NumSets; k++)
-    for (int level = 0; level < NumLevels; level++) cfg.sets[k].m[level] = 4'(urange(0, 8));
+  for (int k = 0; k < NumSets; k++) begin
+    for (int level = 0; level < NumLevels; level++) begin
+      m = urange(0, 8);
+      cfg.sets[k].m[level] = 4'(m);
+    end
+  end
   return cfg;
 endfunction
 
@@ -1594,6 +1633,7 @@ task automatic test_random_slots();
   int unsigned rollback_slots = 0;
   int unsigned overflow_slots = 0;
   bit [7:0] sched_mask = '0;
+  bit every_cell_configured[8];
   int unsigned members[2][3] = '{'{1, 4, 5}, '{3, 6, 7}};
   string shard;
   bit passed;
@@ -1618,6 +1658,16 @@ task automatic test_random_slots();
         sched_mask[member] = 1'b1;
       end
     end
+  end
+
+  // Every drawn configuration must pass, so a refusal here is a fault of the generator
+  for (int c = 0; c < Cells; c++) every_cell_configured[c] = 1'b1;
+  for (int c = 0; c < Cells; c++) begin
+    check(shadow_reason(fw_cfg[c]) == ReasonNone,
+          $sformatf("generated cell %0d breaks rule %0d", c, shadow_reason(fw_cfg[c])));
+    check(group_variants(fw_cfg, every_cell_configured, Cells, c, fw_cfg[c]) <= 16,
+          $sformatf("generated group of cell %0d has %0d variants", c,
+                    group_variants(fw_cfg, every_cell_configured, Cells, c, fw_cfg[c])));
   end
   fw_start($urandom % 4, 32'd8000);
   for (int c = 0; c < Cells; c++) fw_follow_cell(c, $urandom);

@@ -138,13 +138,23 @@ Verification
        the random tests shortened.
      - The testbenches are large when converted, and the budget testbench alone compiles for many
        minutes. A converted flagship random run covers about 15 us of simulated time a second, so
-       coverage runs one shard of 400 slots (``dv/coverage/plusargs.list`` and ``skip.list``).
-   * - Under Verilator the flagship ``random_slots`` seed 60 builds a scheduling group that the swap
-       refuses.
-     - The random generator of scheduled cells draws DCI sizes from the scheduling cell's whole
-       list, so a group can pass 16 variants. The refusal follows the specification, but the test
-       expects the commit to be accepted. The simulator's draws for that seed stay within 16, and
-       the coverage run leaves this shard out.
+       coverage runs two shards of 400 slots (``dv/coverage/plusargs.list`` and ``skip.list``).
+   * - Under Verilator an assignment to a field of a packed record that crosses a 32-bit word
+       evaluates its right side once per word.
+     - A random draw written straight into such a field mixes the bits of two draws. In the
+       random generator this gave DCI sizes outside the cell's pool and scheduling groups past 16
+       variants, and it could give limits, ``n_cce`` or periodicities that the specification
+       refuses. The generators of random cells, scheduled members, broken rules and member limits
+       therefore draw into a local first, and ``random_slots`` checks its drawn configurations
+       before the first commit. Direct draws into records elsewhere in the tests were not audited.
+   * - Back-to-back APB transfers come only from two different processes.
+     - The APB manager drops ``psel`` when its queue is empty, and a process queues its next
+       access only after the last one has completed. So the outcome reads and the random
+       firmware meet back to back (``apb_handovers`` of ``random_slots``), but the accesses of
+       one process never do.
+   * - The candidates a cycle of ``target1`` are counted through the hierarchy.
+     - The probe reads the tracker's ``cand_valid``, ``cand_ready`` and ``cand.set_end``, so it
+       depends on the instance names in ``cal_top``. Gate-level runs leave it out.
    * - The decode-lane model holds results until the cell ticks again.
      - A test that stops ticking a cell while results are held waits for the cycle watchdog.
    * - Random rounds in which firmware held a cell for a commit are not counted as slots.

@@ -159,6 +159,55 @@ which ``tb_top`` instantiates. The test meant to reach each point is named in
      - reads and writes, each completed and refused with ``pslverr``
      - ``feedback_rules``
 
+Figures of the top-level tests
+------------------------------
+
+Two top-level tests print figures as well as their verdict. ``target1`` runs the worst-case
+flagship plan in five variants, with every result held until the planned slot is on air, and
+prints for each the worst number of cycles from the tick to the last accepted beat. It fails when a
+variant takes more than 8,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Variant
+     - Plan
+   * - a
+     - Eight cells, ten sets of five levels with eight candidates, two DCI sizes
+   * - b
+     - As (a), with every CORESET at 256 CCEs
+   * - c
+     - As (a), in the first slot after 70 slots in which no cell is active
+   * - d
+     - As (a), with cell 0 scheduling all eight carriers
+   * - e
+     - Cell 0 scheduling all eight carriers, each set with one or two candidates at each of two
+       neighbouring levels, so that every part is small
+
+Variants (d) and (e) also print the candidates a cycle at the tracker's input. We count the
+handshakes of the hash engine's candidate stream into the tracker that carry a candidate, with the
+set-end markers counted apart, and divide by the cycles from the first to the last handshake of
+each plan. The probe reaches the tracker's ports through the hierarchy, so the gate-level runs
+define ``CAL_GATE_LEVEL`` and leave it out. No throughput limit is checked. Variant (e) took 1,343
+cycles at 0.209 candidates a cycle (591 candidates and 198 set-end markers in 2,831 cycles over
+three plans), and variant (d) ran at 0.894 (``make test``, ``target1``).
+
+``random_slots`` prints its slots, plans, jobs and CE requests, the slots with a drop, a rollback
+or a common overflow, and three counts of the bus and the commits. The testbench keeps its own copy
+of the refusal rules, predicts every commit of the random firmware (refused at the request, refused
+at the swap, withdrawn or taken) and checks ``CELL_STATUS`` against the prediction. The generator
+only draws configurations that the swap takes, and the test checks the first ones against the
+rules before it commits them. So every refusal comes from a commit that breaks a rule on purpose:
+one broken validation rule, or a role change to a scheduling cell that cannot take the cell.
+``swap_refusals`` counts the refusals at the swap.
+
+The outcome reads between slots share the APB manager with the random firmware. The manager serves
+requests in the order they were queued, whichever process queued them. ``apb_handovers`` counts the
+transfers whose setup phase follows the access phase of a transfer from the other process with no
+idle cycle, and the test fails when there is none. Every top-level test also checks that the
+back-to-back transfers seen at the pins are exactly those that the manager sent.
+
 Counting them
 -------------
 

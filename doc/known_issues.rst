@@ -110,11 +110,11 @@ Verification
        the depths and the rest of what is left out.
    * - The carrier-local view is checked only through the carrier totals.
      - Neither the unit testbench nor the proof compares it bit by bit.
-   * - ``LAST_PLAN`` and ``LAST_PLAN_SLOT`` are compared only once a plan is known to be decided and
-       the bus is free between slots.
-     - In the flagship random shards that was 44,297 of about 64,000 carrier outcomes, and 6,145 of
-       8,343 in the reduced build. A register written late but inside the model's settling bound
-       is not caught.
+   * - ``LAST_PLAN`` and ``LAST_PLAN_SLOT`` are compared only between slots, once a plan is known
+       to be decided.
+     - ``random_slots`` prints how many carrier outcomes were compared (``outcomes_compared``) and
+       the test's closing note gives how many were recorded. A register written late but inside
+       the model's settling bound is not caught.
    * - The model does not predict a commit withdrawn or refused between its carrying tick's
        acceptance and its planning.
      - The model swaps at the carrying tick's acceptance. Such cases are counted as hazards and left

@@ -327,14 +327,18 @@ package cal_tb_pkg;
                                                  cell_cfg_t next);
     /* verilator no_inline_task */
     bit [1:0][255:0] variants;
-    int unsigned lead_index = next.scheduled ? int'(next.sched_cell) : cell_index;
-    cell_cfg_t lead = (lead_index == cell_index) ? next : banks[lead_index];
+    int unsigned lead_index;
+    cell_cfg_t lead;
+    cell_cfg_t bank;
+    bit member;
+    lead_index = next.scheduled ? int'(next.sched_cell) : cell_index;
+    lead = (lead_index == cell_index) ? next : banks[lead_index];
     variants = '0;
     for (int k = 0; k < NumSets; k++) begin
       if (!lead.sets[k].enable) continue;
       for (int d = 0; d < cells; d++) begin
-        cell_cfg_t bank = (d == cell_index) ? next : banks[d];
-        bit member = (d == lead_index) || (d == cell_index) ||
+        bank = (d == cell_index) ? next : banks[d];
+        member = (d == lead_index) || (d == cell_index) ||
             (configured[d] && bank.scheduled && bank.sched_cell == lead_index);
         if (!member || !bank.sets[k].enable) continue;
         variants[lead.sets[k].scrambling_class][bank.sets[k].dci_size0] = 1'b1;
@@ -349,8 +353,9 @@ package cal_tb_pkg;
                                               int unsigned cells, bit cross_carrier,
                                               int unsigned cell_index, cell_cfg_t next);
     /* verilator no_inline_task */
+    int unsigned lead_index;
     if (next.scheduled) begin
-      int unsigned lead_index = next.sched_cell;
+      lead_index = next.sched_cell;
       if (!cross_carrier || lead_index == cell_index || lead_index >= cells)
         return ReasonScheduling;
       if (!configured[lead_index] || banks[lead_index].scheduled) return ReasonScheduling;

@@ -107,8 +107,8 @@ task automatic read_outcomes(input bit every_cell = 1'b0);
     if (!fresh && !every_cell) continue;
     outcome_count_seen[c] = model.outcome_count[c];
     if (fresh && model.outcome_settled(c, cycle)) outcomes_compared++;
-    rd(counter_reg(c, OffLastPlan), data);
-    rd(counter_reg(c, OffLastPlanSlot), data);
+    rd(counter_reg(c, OffLastPlan), data, SourceOutcomes);
+    rd(counter_reg(c, OffLastPlanSlot), data, SourceOutcomes);
   end
   if (state_reads) read_states();
 endtask
@@ -121,22 +121,15 @@ task automatic read_states();
   u_lanes.paused = 1'b1;
   while (res_tvalid) @(posedge clk);
   repeat (32) @(posedge clk);
-  for (int c = 0; c < Cells; c++) rd(counter_reg(c, OffCellState), data);
+  for (int c = 0; c < Cells; c++) rd(counter_reg(c, OffCellState), data, SourceOutcomes);
   u_lanes.paused = was_paused;
 endtask
 
-// Outcome reads and random firmware take turns on the bus. With both calling the APB manager at
-// once, the flagship random run stalled an access under Verilator (coverage builds) though not
-// under the simulator.
-bit outcome_reading;
-bit firmware_busy;
-
+// The reads share the bus with random firmware, so the two meet back to back
 task automatic settle_and_read(input int unsigned budget);
   for (int i = 0; i < budget && !block_settled(); i++) @(posedge clk);
-  if (block_settled() && !firmware_busy) begin
-    outcome_reading = 1'b1;
+  if (block_settled()) begin
     read_outcomes(outcome_checks % 64 == 0);
-    outcome_reading = 1'b0;
   end else begin
     outcome_skips++;
   end
@@ -200,6 +193,9 @@ task automatic end_test();
   check(u_lanes.id_reuse_errors == 0,
         $sformatf("%0d job ids reused while outstanding", u_lanes.id_reuse_errors));
   check(u_apb.stuck_accesses == 0, $sformatf("%0d APB accesses stuck", u_apb.stuck_accesses));
+  check(apb_back_to_back_pins == u_apb.back_to_back,
+        $sformatf("%0d back-to-back APB transfers at the pins, %0d sent", apb_back_to_back_pins,
+                  u_apb.back_to_back));
   outcomes_recorded += model.outcomes.size();
   model.outcomes.delete();
   note($sformatf("plan outcomes: %0d carrier records, %0d compared between slots, %0d skipped",
@@ -559,32 +555,62 @@ function automatic cell_cfg_t refusal_base();
   return cfg;
 endfunction
 
-// Breaks exactly one validation rule, or two for the lowest-code case (code 0)
+// Breaks exactly one validation rule, or two for the lowest-code case (code 0). Draws go through
+// a local first, as in random_cell.
 function automatic cell_cfg_t break_rule(cell_cfg_t cfg, int unsigned code);
+  int unsigned draw;
+  int unsigned index;
   case (code)
-    ReasonNumerology: cfg.numerology = 3'(urange(4, 7));
-    ReasonPeriodicity: cfg.sets[1].periodicity = chance(50) ? 12'd0 : 12'(urange(2561, 4095));
+    ReasonNumerology: begin
+      draw = urange(4, 7);
+      cfg.numerology = 3'(draw);
+    end
+    ReasonPeriodicity: begin
+      draw = chance(50) ? 0 : urange(2561, 4095);
+      cfg.sets[1].periodicity = 12'(draw);
+    end
     ReasonOffset: begin
+      draw = chance(50) ? 20 : 21;
       cfg.sets[1].periodicity = 12'd20;
-      cfg.sets[1].offset = chance(50) ? 12'd20 : 12'd21;
+      cfg.sets[1].offset = 12'(draw);
     end
     ReasonDuration: begin
+      draw = chance(50) ? 0 : 11;
       cfg.sets[2].periodicity = 12'd10;
-      cfg.sets[2].duration = chance(50) ? 12'd0 : 12'd11;
+      cfg.sets[2].duration = 12'(draw);
     end
-    ReasonM: cfg.sets[1].m[urange(0, 4)] = 4'(urange(9, 15));
-    ReasonNcce: cfg.coreset[1].n_cce = chance(50) ? 9'd0 : 9'(urange(257, 511));
+    ReasonM: begin
+      index = urange(0, 4);
+      draw = urange(9, 15);
+      cfg.sets[1].m[index] = 4'(draw);
+    end
+    ReasonNcce: begin
+      draw = chance(50) ? 0 : urange(257, 511);
+      cfg.coreset[1].n_cce = 9'(draw);
+    end
     ReasonLimit: begin
-      if (chance(50)) cfg.cand_limit = 11'(urange(1001, 2047));
-      else cfg.cce_limit = 12'(urange(2049, 4095));
+      if (chance(50)) begin
+        draw = urange(1001, 2047);
+        cfg.cand_limit = 11'(draw);
+      end else begin
+        draw = urange(2049, 4095);
+        cfg.cce_limit = 12'(draw);
+      end
     end
     ReasonSymbol: begin
+      draw = 1 << urange(12, 13);
       cfg.coreset[2].duration = 2'd3;
-      cfg.sets[2].symbols = 14'(1 << urange(12, 13));
+      cfg.sets[2].symbols = 14'(draw);
     end
     ReasonHash: begin
-      if (chance(50)) cfg.hash_d = 17'(urange(0, 1));
-      else cfg.hash_a[urange(0, 2)] = cfg.hash_d + 17'(urange(0, 3));
+      if (chance(50)) begin
+        draw = urange(0, 1);
+        cfg.hash_d = 17'(draw);
+      end else begin
+        index = urange(0, 2);
+        draw = cfg.hash_d + urange(0, 3);
+        cfg.hash_a[index] = 17'(draw);
+      end
     end
     ReasonPriority: cfg.sets[2].prio = cfg.sets[1].prio;
     ReasonOccasions: cfg.sets[0].symbols = 14'h01FF;
@@ -1290,13 +1316,30 @@ function automatic longint unsigned plan_timing_worst(output int unsigned unfini
   return worst;
 endfunction
 
+// Target 1 with small parts: each set has one or two candidates at each of two neighbouring
+// levels, on the occasions and DCI sizes of worst_cell
+function automatic cell_cfg_t small_part_cell(int unsigned numerology);
+  cell_cfg_t cfg = worst_cell(numerology, 1'b0);
+  for (int k = 0; k < NumSets; k++) begin
+    int unsigned low = k % 4;
+    cfg.sets[k].m = '0;
+    cfg.sets[k].m[low] = 4'(1 + k % 2);
+    cfg.sets[k].m[low+1] = 4'(1 + (k / 2) % 2);
+  end
+  return cfg;
+endfunction
+
 task automatic target1_variant(input string variant, input bit all_256, input bit drx,
-                               input bit one_group, inout longint unsigned overall);
+                               input bit one_group, input bit small_parts,
+                               inout longint unsigned overall);
   longint unsigned worst;
   int unsigned unfinished;
+  longint unsigned stream_cycles = 0;
+  longint unsigned candidates = 0;
+  longint unsigned items = 0;
   if (one_group) begin
     // Cell 0 schedules the other seven, each with cell 0's rows and its own n_CI
-    fw_cfg[0] = worst_cell(3, all_256);
+    fw_cfg[0] = small_parts ? small_part_cell(3) : worst_cell(3, all_256);
     for (int c = 1; c < Cells; c++) fw_cfg[c] = carrier_copy(fw_cfg[0], 0, c);
     fw_configure_cells(8'h01);
     fw_configure_cells(all_cells() & 8'hFE);
@@ -1314,7 +1357,18 @@ task automatic target1_variant(input string variant, input bit all_256, input bi
   plan_timing_reset();
   plan_timing_on = 1'b1;
   u_timing.throttle = 1'b0;
-  u_timing.run_slots(drx ? 1 : 3, 12000);
+
+  // One window of the tracker probe per slot, which holds one plan when one cell schedules all
+  for (int b = 0; b < (drx ? 1 : 3); b++) begin
+    tracker_items = 0;
+    tracker_candidates = 0;
+    tracker_probe_on = 1'b1;
+    u_timing.run_slot(b, 12000);
+    tracker_probe_on = 1'b0;
+    if (tracker_items != 0) stream_cycles += tracker_last - tracker_first + 1;
+    candidates += tracker_candidates;
+    items += tracker_items;
+  end
   u_timing.throttle = 1'b1;
   wait_drained(32);
   plan_timing_on = 1'b0;
@@ -1327,7 +1381,12 @@ task automatic target1_variant(input string variant, input bit all_256, input bi
   check(unfinished == 0, $sformatf("target1 %s: %0d plans sent nothing", variant, unfinished));
   $display("TARGET1 variant=%s worst_cycles=%0d limit=%0d %s", variant, worst, Target1Limit,
            (worst <= Target1Limit && unfinished == 0) ? "PASS" : "FAIL");
+  if (one_group)
+    $display("TARGET1 variant=%s tracker_candidates=%0d set_ends=%0d stream_cycles=%0d %s%0.3f",
+             variant, candidates, items - candidates, stream_cycles, "candidates_per_cycle=",
+             real'(candidates) / real'(stream_cycles > 0 ? stream_cycles : 1));
   check(worst <= Target1Limit, $sformatf("target1 %s: %0d cycles", variant, worst));
+  check(items > 0, $sformatf("target1 %s: candidates seen at the tracker", variant));
   if (worst > overall) overall = worst;
 endtask
 
@@ -1341,11 +1400,14 @@ task automatic test_target1();
   u_lanes.max_latency = 14000;
   u_lanes.capacity = 8192;
   for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 3, 200, 0);
-  target1_variant("a", 1'b0, 1'b0, 1'b0, overall);
-  target1_variant("b", 1'b1, 1'b0, 1'b0, overall);
+  target1_variant("a", 1'b0, 1'b0, 1'b0, 1'b0, overall);
+  target1_variant("b", 1'b1, 1'b0, 1'b0, 1'b0, overall);
   for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 3, 300, 0);
-  target1_variant("c", 1'b0, 1'b1, 1'b0, overall);
-  if (CrossCarrier) target1_variant("d", 1'b0, 1'b0, 1'b1, overall);
+  target1_variant("c", 1'b0, 1'b1, 1'b0, 1'b0, overall);
+  if (CrossCarrier) begin
+    target1_variant("d", 1'b0, 1'b0, 1'b1, 1'b0, overall);
+    target1_variant("e", 1'b0, 1'b0, 1'b1, 1'b1, overall);
+  end
   if (model.worst_plan_cycles > overall) overall = model.worst_plan_cycles;
   $display("TARGET1 worst_cycles=%0d model_worst_cycles=%0d cell=%0d limit=%0d %s", overall,
            model.worst_plan_cycles, model.worst_plan_cell, Target1Limit,
@@ -1357,15 +1419,19 @@ endtask
 
 // Limits of a scheduled carrier, often tight enough that it drops parts
 function automatic cell_cfg_t member_limits(cell_cfg_t cfg);
+  int unsigned candidates = cfg.cand_limit;
+  int unsigned cces = cfg.cce_limit;
   case ($urandom % 4)
     0: begin
-      cfg.cand_limit = 11'(urange(0, 40));
-      cfg.cce_limit = 12'(urange(0, 64));
+      candidates = urange(0, 40);
+      cces = urange(0, 64);
     end
-    1: cfg.cand_limit = 11'(urange(0, 60));
-    2: cfg.cce_limit = 12'(urange(0, 80));
+    1: candidates = urange(0, 60);
+    2: cces = urange(0, 80);
     default: ;
   endcase
+  cfg.cand_limit = 11'(candidates);
+  cfg.cce_limit = 12'(cces);
   return cfg;
 endfunction
 
@@ -1376,17 +1442,38 @@ function automatic int unsigned random_limit_mode();
   return LimitAny;
 endfunction
 
+// Outcome of the rules checked at the swap for a commit of cfg on a cell, with the active banks
+// as they are now
+function automatic int unsigned expected_swap(int unsigned cell_index, cell_cfg_t cfg);
+  return swap_reason(fw_cfg, fw_configured, Cells, CrossCarrier, cell_index, cfg);
+endfunction
+
+// A new configuration in the cell's present role that the swap will take. A scheduling cell's
+// new size pool can push its group past 16 variants together with the sizes its members keep, so
+// such a draw is retried, and the last resort is the active configuration with new M values.
 function automatic cell_cfg_t random_for_role(int unsigned cell_index);
   cell_cfg_t cfg;
-  gen_knobs_t knobs = default_knobs(fw_cfg[cell_index].numerology);
-  knobs.dense_percent = urange(50, 95);
-  knobs.limit_mode = random_limit_mode();
-  if (fw_cfg[cell_index].scheduled) begin
-    cfg = member_limits(scheduled_member(fw_cfg[fw_cfg[cell_index].sched_cell],
-                                         fw_cfg[cell_index].sched_cell, $urandom % 8, 8));
-    cfg.numerology = fw_cfg[cell_index].numerology;
-  end else begin
-    cfg = random_cell(knobs);
+  int unsigned m;
+  for (int attempt = 0; attempt < 8; attempt++) begin
+    gen_knobs_t knobs = default_knobs(fw_cfg[cell_index].numerology);
+    knobs.dense_percent = urange(50, 95);
+    knobs.limit_mode = random_limit_mode();
+    if (fw_cfg[cell_index].scheduled) begin
+      cfg = member_limits(scheduled_member(fw_cfg[fw_cfg[cell_index].sched_cell],
+                                           fw_cfg[cell_index].sched_cell, $urandom % 8, 8));
+      cfg.numerology = fw_cfg[cell_index].numerology;
+    end else begin
+      cfg = random_cell(knobs);
+    end
+    if (shadow_reason(cfg) == ReasonNone && expected_swap(cell_index, cfg) == ReasonNone)
+      return cfg;
+  end
+  cfg = fw_cfg[cell_index];
+  for (int k = 0; k < NumSets; k++) begin
+    for (int level = 0; level < NumLevels; level++) begin
+      m = urange(0, 8);
+      cfg.sets[k].m[level] = 4'(m);
+    end
   end
   return cfg;
 endfunction
@@ -1422,52 +1509,81 @@ task automatic settle_commit(input int unsigned cell_index);
   u_timing.held[cell_index] = 1'b0;
 endtask
 
-task automatic random_firmware();
+int unsigned swap_refusals;
+
+// Commits a shadow already written and checks the outcome that the rules predict: refused at
+// the request, withdrawn, refused at the swap or taken. Only this process commits during the
+// random run, so fw_cfg holds the active banks until the swap.
+task automatic random_commit(input int unsigned cell_index, input cell_cfg_t cfg,
+                             input bit withdraw, output bit taken);
   bit [31:0] status;
+  int unsigned request_code = shadow_reason(cfg);
+  int unsigned swap_code = expected_swap(cell_index, cfg);
+  bit [31:0] refusal_bits;
+
+  // A withdrawal must also reach the block before the cell's next tick
+  hold_ticks(1'b1);
+  fw_request_commit(cell_index, status);
+  refusal_bits = status & 32'hFC;
+  if (withdraw && status[0]) wr(cell_reg(cell_index, OffCommit), 32'd0);
+  hold_ticks(1'b0);
+  if (request_code != ReasonNone) begin
+    check(!status[0] && status[2] && !status[3] && status[7:4] == 4'(request_code),
+          $sformatf("cell %0d refused at the request with code %0d, CELL_STATUS 0x%08h",
+                    cell_index, request_code, status));
+    taken = 1'b0;
+    return;
+  end
+  check(status[0], $sformatf("cell %0d commit request accepted, CELL_STATUS 0x%08h", cell_index,
+                             status));
+  if (status[0]) settle_commit(cell_index);
+  fw_wait_commit(cell_index, 400, status);
+  if (withdraw) begin
+    check((status & 32'hFC) == refusal_bits,
+          $sformatf("cell %0d withdrawal left CELL_STATUS 0x%08h", cell_index, status));
+    taken = 1'b0;
+  end else if (swap_code != ReasonNone) begin
+    check(status[2] && status[3] && status[7:4] == 4'(swap_code),
+          $sformatf("cell %0d refused at the swap with code %0d, CELL_STATUS 0x%08h", cell_index,
+                    swap_code, status));
+    swap_refusals++;
+    taken = 1'b0;
+  end else begin
+    check(status[1] && !status[2], $sformatf("cell %0d commit taken, CELL_STATUS 0x%08h",
+                                             cell_index, status));
+    taken = 1'b1;
+  end
+endtask
+
+task automatic random_firmware();
   while (!random_stop) begin
     int unsigned cell_index = $urandom % Cells;
     int unsigned action = $urandom % 100;
+    bit taken;
     repeat (urange(200, 4000)) @(posedge clk);
     if (random_stop) break;
-    wait (!outcome_reading);
-    firmware_busy = 1'b1;
     if (action < 40) begin
       cell_cfg_t next = random_for_role(cell_index);
-      bit withdraw = chance(5);
       fw_update_cell(cell_index, next);
-      fw_cfg[cell_index] = next;
-
-      // A withdrawal must also reach the block before the cell's next tick
-      hold_ticks(1'b1);
-      fw_request_commit(cell_index, status);
-      if (withdraw && status[0]) wr(cell_reg(cell_index, OffCommit), 32'd0);
-      hold_ticks(1'b0);
-      if (status[0]) settle_commit(cell_index);
-      fw_wait_commit(cell_index, 400, status);
+      random_commit(cell_index, next, chance(5), taken);
+      if (taken) fw_cfg[cell_index] = next;
     end else if (action < 48) begin
       cell_cfg_t bad = break_rule(fw_cfg[cell_index], urange(1, 15));
       fw_update_cell(cell_index, bad);
-      hold_ticks(1'b1);
-      fw_request_commit(cell_index, status);
-      hold_ticks(1'b0);
-      if (status[0]) settle_commit(cell_index);
-      fw_wait_commit(cell_index, 400, status);
-      if (status[1] && !status[2]) fw_cfg[cell_index] = bad;
+      random_commit(cell_index, bad, 1'b0, taken);
+      if (taken) fw_cfg[cell_index] = bad;
       else fw_update_cell(cell_index, fw_cfg[cell_index]);
     end else if (action < 52 && Cells > 1 && CrossCarrier) begin
-      // Role change, which the swap may refuse
+      // Role change, which the swap refuses on purpose when the scheduler is the cell itself or
+      // scheduled, when the cell schedules others, or when the group passes 16 variants
       cell_cfg_t next = fw_cfg[cell_index];
       int unsigned scheduler = $urandom % Cells;
       if (next.scheduled) next.scheduled = 1'b0;
       else next = member_limits(scheduled_member(fw_cfg[scheduler], scheduler, $urandom % 8, 8));
       next.numerology = fw_cfg[cell_index].numerology;
       fw_update_cell(cell_index, next);
-      hold_ticks(1'b1);
-      fw_request_commit(cell_index, status);
-      hold_ticks(1'b0);
-      if (status[0]) settle_commit(cell_index);
-      fw_wait_commit(cell_index, 400, status);
-      if (status[1] && !status[2]) fw_cfg[cell_index] = next;
+      random_commit(cell_index, next, 1'b0, taken);
+      if (taken) fw_cfg[cell_index] = next;
       else fw_update_cell(cell_index, fw_cfg[cell_index]);
     end else if (action < 70) begin
       hold_ticks(1'b1);
@@ -1489,7 +1605,6 @@ task automatic random_firmware();
     end else begin
       wr(RegIrqEnable, $urandom);
     end
-    firmware_busy = 1'b0;
   end
   random_firmware_done = 1'b1;
 endtask
@@ -1518,6 +1633,7 @@ task automatic test_random_slots();
   int unsigned rollback_slots = 0;
   int unsigned overflow_slots = 0;
   bit [7:0] sched_mask = '0;
+  bit every_cell_configured[8];
   int unsigned members[2][3] = '{'{1, 4, 5}, '{3, 6, 7}};
   string shard;
   bit passed;
@@ -1542,6 +1658,16 @@ task automatic test_random_slots();
         sched_mask[member] = 1'b1;
       end
     end
+  end
+
+  // Every drawn configuration must pass, so a refusal here is a fault of the generator
+  for (int c = 0; c < Cells; c++) every_cell_configured[c] = 1'b1;
+  for (int c = 0; c < Cells; c++) begin
+    check(shadow_reason(fw_cfg[c]) == ReasonNone,
+          $sformatf("generated cell %0d breaks rule %0d", c, shadow_reason(fw_cfg[c])));
+    check(group_variants(fw_cfg, every_cell_configured, Cells, c, fw_cfg[c]) <= 16,
+          $sformatf("generated group of cell %0d has %0d variants", c,
+                    group_variants(fw_cfg, every_cell_configured, Cells, c, fw_cfg[c])));
   end
   fw_start($urandom % 4, 32'd8000);
   for (int c = 0; c < Cells; c++) fw_follow_cell(c, $urandom);
@@ -1596,7 +1722,10 @@ task automatic test_random_slots();
                             " slots_with_rollback=%0d slots_with_common_overflow=%0d",
                             " outcomes_compared=%0d"}, shard, drop_slots, carrier_drop_slots,
                            share, rollback_slots, overflow_slots, outcomes_compared));
+  $display("TARGET2 shard=%s apb_back_to_back=%0d apb_handovers=%0d swap_refusals=%0d", shard,
+           u_apb.back_to_back, u_apb.handovers, swap_refusals);
   check(model.plans_checked > 0, "random_slots checked some plans");
+  check(u_apb.handovers > 0, "outcome reads and firmware met back to back on the bus");
   check(outcomes_compared > 0, "random_slots compared plan outcomes");
   if (CrossCarrier && sched_mask != 0)
     check(carrier_drop_slots > 0, "a scheduled carrier dropped parts in some slot");

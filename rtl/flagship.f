@@ -32,8 +32,12 @@ rtl/budget/cal_budget.sv
 rtl/emitter/cal_id_pool.sv
 rtl/emitter/cal_lane_out.sv
 rtl/emitter/cal_emitter.sv
+rtl/feedback/cal_fb_pkg.sv
+rtl/feedback/cal_fb_pipe.sv
 rtl/feedback/cal_fb_cell.sv
+rtl/feedback/cal_fb_age.sv
 rtl/feedback/cal_fb_counter.sv
+rtl/feedback/cal_fb_events.sv
 rtl/feedback/cal_fb_regs.sv
 rtl/feedback/cal_feedback.sv
 rtl/cal_power.sv

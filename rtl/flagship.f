@@ -31,6 +31,9 @@ rtl/budget/cal_budget_pending.sv
 rtl/budget/cal_budget.sv
 rtl/emitter/cal_id_pool.sv
 rtl/emitter/cal_lane_out.sv
+rtl/emitter/cal_emit_entry.sv
+rtl/emitter/cal_emit_lanes.sv
+rtl/emitter/cal_emit_close.sv
 rtl/emitter/cal_emitter.sv
 rtl/feedback/cal_fb_pkg.sv
 rtl/feedback/cal_fb_pipe.sv

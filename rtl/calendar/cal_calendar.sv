@@ -45,6 +45,7 @@ module cal_calendar #(
 );
 
   import cal_pkg::*;
+  import cal_bits_pkg::*;
 
   localparam int unsigned SlotCountW = FrameW + SlotW;
   localparam int unsigned FrameSlotsW = FrameW + 4;
@@ -75,15 +76,6 @@ module cal_calendar #(
     EvalRun,
     EvalMask
   } eval_state_e;
-
-  function automatic logic [SetW-1:0] lowest_set(logic [NumSets-1:0] sets);
-    lowest_set = '0;
-    for (int k = NumSets - 1; k >= 0; k--) begin
-      if (sets[k]) begin
-        lowest_set = SetW'(k);
-      end
-    end
-  endfunction
 
   // Cycle stamp
   //
@@ -240,6 +232,7 @@ module cal_calendar #(
   cell_state_t cell_state_q;
   logic [MaxCells-1:0][NumSets-1:0] candidate_q;
   logic [NumSets-1:0] to_request_q;
+  logic [   SetW-1:0] request_set;
   logic [NumSets-1:0] to_finish_q;
   logic [NumSets-1:0] on_time_q;
   logic [FrameSlotsW-1:0] frame_slots_q;
@@ -321,9 +314,11 @@ module cal_calendar #(
     end
   end
 
+  assign request_set = SetW'(lowest_index(scan_t'(to_request_q)));
+
   always_ff @(posedge clk) begin
     if (row_advance && to_request_q != '0) begin
-      row_set_q <= lowest_set(to_request_q);
+      row_set_q <= request_set;
     end
   end
 
@@ -510,7 +505,7 @@ module cal_calendar #(
         on_time_q    <= '0;
       end else begin
         if (row_advance && to_request_q != '0) begin
-          to_request_q[lowest_set(to_request_q)] <= 1'b0;
+          to_request_q[request_set] <= 1'b0;
         end
         if (result_valid) begin
           to_finish_q <= finish_after;

@@ -27,6 +27,7 @@ module cal_plan_issue #(
 );
 
   import cal_pkg::*;
+  import cal_bits_pkg::*;
 
   localparam int unsigned InUseW = $clog2(NumContexts + 1);
 
@@ -36,15 +37,6 @@ module cal_plan_issue #(
     IssueY,
     IssuePlan
   } issue_state_e;
-
-  function automatic logic [CoresetW-1:0] lowest_coreset(logic [NumCoresets-1:0] coresets);
-    lowest_coreset = '0;
-    for (int p = NumCoresets - 1; p >= 0; p--) begin
-      if (coresets[p]) begin
-        lowest_coreset = CoresetW'(p);
-      end
-    end
-  endfunction
 
   issue_state_e state_q;
   logic [InUseW-1:0] in_use_q;
@@ -72,7 +64,7 @@ module cal_plan_issue #(
   assign tag_free = (in_use_q != InUseW'(NumContexts));
   assign y_handshake = y_valid_q && y_ready;
   assign plan_handshake = plan_valid_q && plan_ready;
-  assign next_coreset = lowest_coreset(coresets_left_q);
+  assign next_coreset = CoresetW'(lowest_index(scan_t'(coresets_left_q)));
 
   always_comb begin
     cell_known = '0;

@@ -26,6 +26,8 @@ module cal_id_pool #(
     output logic           exhausted
 );
 
+  import cal_bits_pkg::*;
+
   localparam int unsigned WordW = 64;
   localparam int unsigned BitW = $clog2(WordW);
   localparam int unsigned Words = IdsPerLane / WordW;
@@ -38,58 +40,7 @@ module cal_id_pool #(
   typedef logic [WordW-1:0] word_t;
   typedef logic [AddrW-1:0] addr_t;
   typedef logic [Words-1:0] summary_t;
-  typedef logic [GroupWords-1:0] group_t;
   typedef logic [Groups-1:0] groups_t;
-
-  // Lowest set bit as a one-hot, through a log-depth prefix OR
-  function automatic word_t lowest_bit(word_t bits);
-    word_t below;
-    below = bits << 1;
-    for (int shift = 1; shift < WordW; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return bits & ~below;
-  endfunction
-
-  function automatic logic [InGroupW-1:0] lowest_in_group(group_t bits);
-    group_t below;
-    group_t onehot;
-    logic [InGroupW-1:0] index;
-    below = bits << 1;
-    for (int shift = 1; shift < GroupWords; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    onehot = bits & ~below;
-    index = '0;
-    for (int i = 0; i < GroupWords; i++) begin
-      if (onehot[i]) begin
-        index = index | InGroupW'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [GroupW-1:0] lowest_group(groups_t bits);
-    logic [GroupW-1:0] index;
-    index = '0;
-    for (int i = Groups - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        index = GroupW'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [BitW-1:0] encode_bit(word_t onehot);
-    logic [BitW-1:0] index;
-    index = '0;
-    for (int i = 0; i < WordW; i++) begin
-      if (onehot[i]) begin
-        index = index | BitW'(i);
-      end
-    end
-    return index;
-  endfunction
 
   // Start-up clear
   logic                clear_active;
@@ -178,7 +129,7 @@ module cal_id_pool #(
       : check_on_last ? last_write_data : read_data;
   // Only set bits are freed, because a check of a free id can meet the allocation of that id
   assign cur_free = (check_pending && check_on_cur) ? (check_free & cur_word) : '0;
-  assign alloc_onehot = lowest_bit(~cur_word);
+  assign alloc_onehot = lowest_onehot(~cur_word);
 
   // Write port: clear, then a check, then the write-back of a full current word. The data is zero
   // while no write is due.
@@ -302,15 +253,17 @@ module cal_id_pool #(
       for (int g = 0; g < Groups; g++) begin
         pool_any_q[g]  <= |search_pool[g*GroupWords+:GroupWords];
         upper_any_q[g] <= |search_upper[g*GroupWords+:GroupWords];
-        pool_low_q[g]  <= lowest_in_group(search_pool[g*GroupWords+:GroupWords]);
-        upper_low_q[g] <= lowest_in_group(search_upper[g*GroupWords+:GroupWords]);
+        pool_low_q[g] <=
+            InGroupW'(lowest_index(scan_t'(search_pool[g*GroupWords+:GroupWords])));
+        upper_low_q[g] <=
+            InGroupW'(lowest_index(scan_t'(search_upper[g*GroupWords+:GroupWords])));
       end
     end
   end
 
   // Second stage: the lowest group, above the current word if any is free there
   assign pick_groups = upper_found_q ? upper_any_q : pool_any_q;
-  assign pick_group = lowest_group(pick_groups);
+  assign pick_group = GroupW'(lowest_index(scan_t'(pick_groups)));
   assign pick_low = upper_found_q ? upper_low_q[pick_group] : pool_low_q[pick_group];
 
   always_ff @(posedge clk) begin
@@ -396,7 +349,7 @@ module cal_id_pool #(
 
   // Allocation
   assign can_alloc = !clear_active && !cur_full;
-  assign alloc_index = {cur_addr, encode_bit(alloc_onehot)};
+  assign alloc_index = {cur_addr, BitW'(onehot_index(alloc_onehot))};
 
   assign ready = !clear_active;
   // Every id of the lane is taken: no free bit in the current word and no other word with one

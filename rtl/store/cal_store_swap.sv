@@ -46,6 +46,7 @@ module cal_store_swap #(
 );
 
   import cal_pkg::*;
+  import cal_bits_pkg::*;
 
   localparam logic [SetW-1:0] LastSet = SetW'(NumSets - 1);
   localparam logic [RowIdxW-1:0] LastRow = RowIdxW'(RowsPerBank - 1);
@@ -109,6 +110,7 @@ module cal_store_swap #(
   // Group scan, the head's ten set rows first, then each other member's
   logic [MaxCells-1:0] members_left;
   logic [MaxCells-1:0] next_member;
+  logic [   CellW-1:0] next_member_cell;
   logic                group_alone;
   logic [   CellW-1:0] scan_cell;
   logic                scan_is_new;
@@ -117,25 +119,8 @@ module cal_store_swap #(
   logic                cooldown;
   logic                grant;
 
-  always_comb begin
-    next_member = '0;
-    for (int d = MaxCells - 1; d >= 0; d--) begin
-      if (members_left[d]) begin
-        next_member = MaxCells'(1) << d;
-      end
-    end
-  end
-
-  function automatic logic [CellW-1:0] cell_of(logic [MaxCells-1:0] onehot);
-    logic [CellW-1:0] index;
-    index = '0;
-    for (int d = 0; d < MaxCells; d++) begin
-      if (onehot[d]) begin
-        index |= CellW'(d);
-      end
-    end
-    return index;
-  endfunction
+  assign next_member = MaxCells'(lowest_onehot(scan_t'(members_left)));
+  assign next_member_cell = CellW'(onehot_index(scan_t'(next_member)));
 
   logic [RowIdxW-1:0] copy_row;
 
@@ -275,8 +260,8 @@ module cal_store_swap #(
             if (scan_set == LastSet) begin
               scan_set <= '0;
               if (|members_left) begin
-                scan_cell    <= cell_of(next_member);
-                scan_is_new  <= cell_of(next_member) == cell_q;
+                scan_cell    <= next_member_cell;
+                scan_is_new  <= next_member_cell == cell_q;
                 scan_members <= 1'b1;
                 members_left <= members_left & ~next_member;
               end else begin

@@ -372,6 +372,11 @@ its own limits.
 Emitter
 ~~~~~~~
 
+``cal_emitter`` is built from three modules. ``cal_emit_entry`` holds the entry queue, the issue stage, the
+CE packing and the CE queue. ``cal_emit_lanes`` chooses the lanes and holds one ``cal_id_pool`` and
+one ``cal_lane_out`` per lane, with the id check. ``cal_emit_close`` tracks closed plans to their
+completion, reports them and frees their contexts.
+
 * Takes one entry at a time. It first queues the entry's CE beats (up to four CCEs each) and then its
   jobs, one per new variant. A job goes to the lane with fewer outstanding jobs among the lanes that
   can take it, ties to the lane not used last. The outstanding counts are updated a cycle after the
@@ -394,6 +399,12 @@ Emitter
 
 Feedback unit
 ~~~~~~~~~~~~~
+
+Results and tick events run down one pipeline in ``cal_fb_pipe``, which ends at stage p5 with
+both decoded to their cells. ``cal_feedback`` then steps one ``cal_fb_cell`` per cell and sends the
+snapshot. ``cal_fb_age`` holds the age watch and the deadline check, ``cal_fb_events`` registers
+and counts every event in ``cal_fb_counter`` instances (one per counter kind and one per global
+counter) and forms the interrupt causes, and ``cal_fb_regs`` serves the registers.
 
 * Takes at most one result a cycle and never waits on the emitter. It keeps tick events and results
   in arrival order through a fixed pipeline, so the id check latency does not reorder them.

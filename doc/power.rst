@@ -202,7 +202,7 @@ flagship build.
      - Complies
    * - Calendar
      - Stamp counter ``now``
-     - ``cal_calendar.sv:116``
+     - ``cal_calendar.sv:108``
      - 16
      - its own flop
      - yes, counts only while a tick or a plan is in flight and 15 cycles after
@@ -210,7 +210,7 @@ flagship build.
      - yes
    * - Calendar
      - Tick slot check against slots per frame
-     - ``cal_calendar.sv:172``
+     - ``cal_calendar.sv:164``
      - 7
      - ``tick_in_q``, the tick port registered in its own cycle
      - yes, once a tick
@@ -218,7 +218,7 @@ flagship build.
      - Yes
    * - Calendar
      - Frame times 10
-     - ``cal_calendar.sv:547``
+     - ``cal_calendar.sv:542``
      - 14
      - ``tick_q``
      - yes
@@ -226,7 +226,7 @@ flagship build.
      - Yes
    * - Calendar
      - Slot count, frame slots shifted by numerology plus slot
-     - ``cal_calendar.sv:550``
+     - ``cal_calendar.sv:545``
      - 17
      - ``frame_slots_q``, ``tick_q``
      - yes
@@ -540,7 +540,7 @@ flagship build.
      - Yes
    * - Emitter
      - CE count popcount
-     - ``cal_emitter.sv:282``
+     - ``cal_emit_entry.sv:188``
      - 16
      - issue-stage entry
      - yes
@@ -548,7 +548,7 @@ flagship build.
      - Yes
    * - Emitter
      - Variant count popcount
-     - ``cal_emitter.sv:320``
+     - ``cal_emit_entry.sv:226``
      - 16
      - issue-stage entry
      - yes
@@ -556,7 +556,7 @@ flagship build.
      - Yes
    * - Emitter
      - Lane balance, outstanding difference plus step
-     - ``cal_emitter.sv:397``
+     - ``cal_emit_lanes.sv:106``
      - 15
      - ``outstanding_diff`` and a step from the push and free flags, registered a cycle earlier
      - yes, loads only on a step
@@ -564,7 +564,7 @@ flagship build.
      - Yes
    * - Emitter
      - Lane balance tie compare
-     - ``cal_emitter.sv:425``
+     - ``cal_emit_lanes.sv:134``
      - 15
      - the new difference, into the flop ``lanes_tied``
      - yes, only on a step
@@ -580,7 +580,7 @@ flagship build.
      - Yes
    * - Emitter
      - Lowest free id ×2
-     - ``cal_id_pool.sv:180``
+     - ``cal_id_pool.sv:132``
      - 64
      - ``cur_word``
      - yes, changes only on allocation
@@ -588,7 +588,7 @@ flagship build.
      - Yes
    * - Emitter
      - Prefetch search ×2, lowest free word within each group of 16 and the group ORs
-     - ``cal_id_pool.sv:283``, ``:300``
+     - ``cal_id_pool.sv:256``, ``:258``
      - 128
      - free-word summary, ``cur_addr``
      - yes, once per 64 allocations
@@ -596,7 +596,7 @@ flagship build.
      - Yes
    * - Emitter
      - Prefetch pick ×2, lowest group with a free word
-     - ``cal_id_pool.sv:311``
+     - ``cal_id_pool.sv:266``
      - 8
      - group flops of the search
      - yes
@@ -612,7 +612,7 @@ flagship build.
      - Yes
    * - Feedback
      - Global counter incrementers ×3
-     - ``cal_feedback.sv:740``
+     - ``cal_fb_events.sv:223``
      - 32
      - counters, event flops
      - yes
@@ -620,7 +620,7 @@ flagship build.
      - Yes
    * - Feedback
      - Deadline elapsed time, finish plus inverted arrival
-     - ``cal_feedback.sv:649``
+     - ``cal_fb_age.sv:248``
      - 16
      - the emitter's completion report flops, loaded once per plan
      - yes
@@ -628,7 +628,7 @@ flagship build.
      - Yes
    * - Feedback
      - Late compare
-     - ``cal_feedback.sv:632``
+     - ``cal_fb_age.sv:231``
      - 16
      - ``elapsed_q``, ``deadline``, the plan's age classes
      - yes
@@ -636,7 +636,7 @@ flagship build.
      - Yes
    * - Feedback
      - Age of the watched tick or plan ×2
-     - ``cal_feedback.sv:559``
+     - ``cal_fb_age.sv:159``
      - 16
      - ``watch_now`` (loaded at a tick and every 2,048 cycles of ``now``) and the registered target
      - yes, both move only at a tick, a step of the watcher or every 2,048 cycles
@@ -692,7 +692,7 @@ more in the RTL takes a flop, a state decode or a flop pointer as its select.
      - None, complies
    * - Emitter
      - Closed plans (4 entries of 26 bits)
-     - ``cal_emitter.sv:616``
+     - ``cal_emit_close.sv:103``
      - ``end_ok`` places a new entry, once per plan
      - yes, because the plan's tag and streams must be taken in the cycle its end entry leaves the
        issue stage. The entries are still otherwise.

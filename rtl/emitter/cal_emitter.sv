@@ -191,13 +191,11 @@ module cal_emitter #(
 
   // Output streams back-pressured while a plan is open, and a lane out of ids with a job waiting
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_cov
-    cov_job_backpressure :
-    cover property (job_tvalid[lane] && !job_tready[lane] && (entry_valid || plans_waiting));
-    cov_lane_out_of_ids :
-    cover property (jobs_waiting && pool_exhausted[lane]);
+    cov_job_backpressure: cover property (job_tvalid[lane] && !job_tready[lane]
+                                          && (entry_valid || plans_waiting));
+    cov_lane_out_of_ids: cover property (jobs_waiting && pool_exhausted[lane]);
   end
-  cov_ce_backpressure :
-  cover property (ce_tvalid && !ce_tready && (entry_valid || plans_waiting));
+  cov_ce_backpressure: cover property (ce_tvalid && !ce_tready && (entry_valid || plans_waiting));
 `endif
 
 endmodule

@@ -276,8 +276,7 @@ module cal_fb_age #(
                      wait_pass[k] != '0 |-> plan_pass[k] == plan_count);
   end
 
-  cov_late_after_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cov_late_after_wrap: cover property (@(posedge clk) disable iff (!rst_n)
                                        done_q && done_old_q[1] && !(elapsed_q > deadline));
 
   /* verilator lint_on SYNCASYNCNET */

@@ -272,11 +272,14 @@ module cal_fb_events #(
   /* verilator lint_off SYNCASYNCNET */
 
   // Summaries only name cells of the build, and a CE beat carries one to four requests
-  assert property (@(posedge clk) disable iff (!rst_n) plan_sum_valid |-> (|NumCells'(cell_onehot(
-      1'b1, plan_sum.carrier
-  ))) && (|NumCells'(cell_onehot(
-      1'b1, plan_sum.cell_index
-  ))));
+  logic [NumCells-1:0] carrier_known;
+  logic [NumCells-1:0] sum_cell_known;
+
+  assign carrier_known  = NumCells'(cell_onehot(1'b1, plan_sum.carrier));
+  assign sum_cell_known = NumCells'(cell_onehot(1'b1, plan_sum.cell_index));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   plan_sum_valid |-> (|carrier_known) && (|sum_cell_known));
   assert property (@(posedge clk) disable iff (!rst_n) ce |-> ce_count inside {[3'd1 : 3'd4]});
 
   /* verilator lint_on SYNCASYNCNET */

@@ -286,17 +286,17 @@ module cal_fb_pipe #(
   ));
 
   // Ticks and results only name cells of the build, and at most one cell acts at a time
-  assert property (@(posedge clk) disable iff (!rst_n) tick_p4 |-> |NumCells'(cell_onehot(
-      1'b1, tick_cell_p4
-  )));
+  logic [NumCells-1:0] tick_cell_known_p4;
+
+  assign tick_cell_known_p4 = NumCells'(cell_onehot(1'b1, tick_cell_p4));
+
+  assert property (@(posedge clk) disable iff (!rst_n) tick_p4 |-> |tick_cell_known_p4);
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tick_hit_p5));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(found_hit_p5));
   assert property (@(posedge clk) disable iff (!rst_n) !((|found_hit_p5) && bad_p5));
 
-  cov_stale_result :
-  cover property (@(posedge clk) disable iff (!rst_n) stale_p2);
-  cov_bad_result :
-  cover property (@(posedge clk) disable iff (!rst_n) bad_p5);
+  cov_stale_result: cover property (@(posedge clk) disable iff (!rst_n) stale_p2);
+  cov_bad_result: cover property (@(posedge clk) disable iff (!rst_n) bad_p5);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

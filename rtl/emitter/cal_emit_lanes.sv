@@ -238,14 +238,15 @@ module cal_emit_lanes #(
   endclocking
   default disable iff (!rst_n);
 
-  // Job streams hold until accepted
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_sva
-    logic [JobWidth:0] lane_beat;
+  // Job streams hold until accepted. The beats sit in a module-level array because Verilator
+  // fails $stable on a wire declared inside the generate block although the beat holds.
+  logic [NumLanes-1:0][JobWidth:0] lane_beat;
 
-    assign lane_beat = {job_tlast[lane], job_tdata[lane]};
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_sva
+    assign lane_beat[lane] = {job_tlast[lane], job_tdata[lane]};
 
     assert property (job_tvalid[lane] && !job_tready[lane] |=> job_tvalid[lane]);
-    assert property (job_tvalid[lane] && !job_tready[lane] |=> $stable(lane_beat));
+    assert property (job_tvalid[lane] && !job_tready[lane] |=> $stable(lane_beat[lane]));
     assert property (job_tvalid[lane] |-> job_tdata[lane][LaneIdxW] == 1'(lane));
   end
 

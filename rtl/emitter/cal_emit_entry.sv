@@ -103,7 +103,6 @@ module cal_emit_entry (
   delta_t                     vids_next;
   delta_t    [           1:0] pick_next;
   delta_t                     vids_rest;
-  logic      [    CountW-1:0] vid_count;
   logic      [           2:0] vid_have;
   logic                       jobs_finish;
   delta_t                     vids_left;
@@ -222,11 +221,11 @@ module cal_emit_entry (
     end
   end
 
-  // Variant count
-  assign vid_count   = CountW'($countones(ent.vids));
-  assign vid_have[0] = (vid_count != '0);
-  assign vid_have[1] = (vid_count >= CountW'(2));
-  assign vid_have[2] = (vid_count >= CountW'(3));
+  // Variants left. The picks already hold the lowest variants of an issue-stage entry, so masking
+  // them off tells whether two or three are left without counting the mask.
+  assign vid_have[0] = |ent.vids;
+  assign vid_have[1] = |(ent.vids & ~vid_pick[0]);
+  assign vid_have[2] = |(ent.vids & ~vid_pick[0] & ~vid_pick[1]);
 
   always_comb begin
     job_common = '0;
@@ -320,6 +319,7 @@ module cal_emit_entry (
   logic                ce_done_now;
   delta_t   [     1:0] pick_now;
   delta_t              ent_vids_rest;
+  int                  vid_total;
 
   assign ce_port_beat = {ce_tlast, ce_tuser, ce_tkeep, ce_tdata};
 
@@ -355,12 +355,14 @@ module cal_emit_entry (
 
   assert property (grant_first || grant_second |-> ent.cce_delta == '0 || ce_done_now);
 
-  // The picks follow the variants
+  // The picks and the variants left follow the variant mask
   assign pick_now[0]   = delta_t'(lowest_onehot(scan_t'(ent.vids)));
   assign ent_vids_rest = ent.vids & ~pick_now[0];
   assign pick_now[1]   = delta_t'(lowest_onehot(scan_t'(ent_vids_rest)));
+  assign vid_total     = $countones(ent.vids);
 
   assert property (is_entry |-> vid_pick == pick_now);
+  assert property (is_entry |-> vid_have == {vid_total >= 3, vid_total >= 2, vid_total >= 1});
 `endif
 
 endmodule

@@ -382,7 +382,7 @@ completion, reports them and frees their contexts.
   can take it, ties to the lane not used last. The outstanding counts are updated a cycle after the
   pushes and frees. Each lane holds back one job until it knows whether it is the plan's last on
   that lane. The two lowest variants of the issue-stage entry are picked into flops whenever its
-  variant mask is written.
+  variant mask is written, and the lane grants mask them off instead of counting the variants.
 * Ids: per lane ``Cfg.IdsPerLane`` ids tracked by an outstanding bitmap in ``cal_ram_1r1w``. A job
   never takes an outstanding id. The feedback unit checks a result's id with ``ret_valid``. The answer
   ``ret_rsp_valid`` with ``ret_rsp_outstanding`` comes exactly ``IdCheckLatency`` (2) cycles later,

@@ -547,14 +547,6 @@ flagship build.
      - yes
      - Yes
    * - Emitter
-     - Variant count popcount
-     - ``cal_emit_entry.sv:226``
-     - 16
-     - issue-stage entry
-     - yes
-     - yes
-     - Yes
-   * - Emitter
      - Lane balance, outstanding difference plus step
      - ``cal_emit_lanes.sv:106``
      - 15

@@ -540,7 +540,7 @@ flagship build.
      - Yes
    * - Emitter
      - CE count popcount
-     - ``cal_emit_entry.sv:188``
+     - ``cal_emit_entry.sv:187``
      - 16
      - issue-stage entry
      - yes

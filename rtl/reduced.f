@@ -32,9 +32,16 @@ rtl/budget/cal_budget_pending.sv
 rtl/budget/cal_budget.sv
 rtl/emitter/cal_id_pool.sv
 rtl/emitter/cal_lane_out.sv
+rtl/emitter/cal_emit_entry.sv
+rtl/emitter/cal_emit_lanes.sv
+rtl/emitter/cal_emit_close.sv
 rtl/emitter/cal_emitter.sv
+rtl/feedback/cal_fb_pkg.sv
+rtl/feedback/cal_fb_pipe.sv
 rtl/feedback/cal_fb_cell.sv
+rtl/feedback/cal_fb_age.sv
 rtl/feedback/cal_fb_counter.sv
+rtl/feedback/cal_fb_events.sv
 rtl/feedback/cal_fb_regs.sv
 rtl/feedback/cal_feedback.sv
 rtl/cal_power.sv

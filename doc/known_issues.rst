@@ -1,8 +1,7 @@
 Known issues
 ============
 
-Each line is an open point with its reason. The one failing test, ``reduced reset_traffic 202``,
-is listed in ``dv/known_failures.list`` and under Verification.
+Each line is an open point with its reason. No test of ``dv/tests.list`` is a known failure.
 
 Features and rules
 ------------------
@@ -107,10 +106,11 @@ Verification
        the depths and the rest of what is left out.
    * - The carrier-local view is checked only through the carrier totals.
      - Neither the unit testbench nor the proof compares it bit by bit.
-   * - ``reset_traffic`` in the reduced build with seed 202 ends at its watchdog.
-     - Its results case runs slots until a job is outstanding, with no bound. The limits drawn for
-       this seed make almost every plan roll back (49,635 of 49,712) and leave no job outstanding,
-       so the case never ends. The model reports no mismatch.
+   * - The results case of ``reset_traffic`` can reset with no result in flight.
+     - It waits at most 64 slots for a job, with results held. Skips already scheduled when the
+       wait starts can mute the user-specific sets for up to 27 slots (a delay of up to 15 and a
+       drawn duration of up to 12), and a drawn cell may have few slots with a set on time. None
+       of the 28 runs tried (seeds 8, 9 and 201 to 216 over the two builds) took this path.
    * - The random simulation of the formal properties holds reset low from time zero.
      - A reset that is low from the start gives no falling edge, so its flops keep their random
        start values until the first clock edge, and the tracker's node tables can take one write of

@@ -766,6 +766,7 @@ localparam int ResetDuringCommit = 2;
 localparam int ResetDuringClear = 3;
 localparam int ResetDuringResults = 4;
 localparam int ResetStalled = 5;
+localparam int ResultsWaitSlots = 64;
 
 // Runs the first cycles out of reset: a tick and an APB read wait through the clear and
 // land in the first cycle after it, and a held result is accepted there too.
@@ -782,6 +783,14 @@ task automatic first_cycle_after_reset(input bit [63:0] held_result);
   join
   check(status[0], "STATUS read in the first cycle reports init_done");
 endtask
+
+// The results case needs plans that keep jobs. Drawn limits can roll back nearly every plan,
+// and a switch to a group with no sets stops planning for good when the fallback is off.
+function automatic cell_cfg_t results_case_cell();
+  cell_cfg_t cfg = busy_cell(1, LimitLoose);
+  for (int k = 0; k < NumSets; k++) cfg.sets[k].group_mask = 2'b11;
+  return cfg;
+endfunction
 
 task automatic test_reset_traffic();
   int unsigned epoch = 1;
@@ -841,11 +850,21 @@ task automatic test_reset_traffic();
       ResetDuringResults: begin
         u_lanes.min_latency = 1;
         u_lanes.max_latency = 10;
-        // Make sure a result is still to come, since short latencies may have drained the lanes
-        while (u_lanes.pending.size() == 0) u_timing.run_slots(1, 400);
-        while (!(res_tvalid && res_tready)) @(posedge clk);
-        repeat ($urandom % 4) @(posedge clk);
+        // Results are held until a job is outstanding, since short latencies drain the lanes
+        // within a slot. A running skip can mute the cell for a while, so the wait is bounded
+        // and the reset then comes with no result in flight.
         u_lanes.paused = 1'b1;
+        for (int i = 0; i < ResultsWaitSlots && u_lanes.pending.size() == 0; i++)
+          u_timing.run_slots(1, 400);
+        if (u_lanes.pending.size() == 0) begin
+          note($sformatf("no job outstanding after %0d slots, reset with no result in flight",
+                         ResultsWaitSlots));
+        end else begin
+          u_lanes.paused = 1'b0;
+          while (!(res_tvalid && res_tready)) @(posedge clk);
+          repeat ($urandom % 4) @(posedge clk);
+          u_lanes.paused = 1'b1;
+        end
         reset_dut(urange(1, 12));
       end
       default: begin
@@ -869,7 +888,11 @@ task automatic test_reset_traffic();
     // Recovery: new epoch, tables again, then let the old results come back as stale
     epoch = (epoch + 1) % 4;
     fw_start(epoch);
-    for (int c = 0; c < Cells; c++) if (mask[c]) fw_cfg[c] = busy_cell(1, LimitAny);
+    for (int c = 0; c < Cells; c++) begin
+      if (!mask[c]) continue;
+      if (kind + 1 == ResetDuringResults) fw_cfg[c] = results_case_cell();
+      else fw_cfg[c] = busy_cell(1, LimitAny);
+    end
     fw_configure_cells(mask);
     fw_set_active(mask);
     u_lanes.paused = 1'b0;

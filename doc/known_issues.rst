@@ -111,6 +111,11 @@ Verification
        wait starts can mute the user-specific sets for up to 27 slots (a delay of up to 15 and a
        drawn duration of up to 12), and a drawn cell may have few slots with a set on time. None
        of the 28 runs tried (seeds 8, 9 and 201 to 216 over the two builds) took this path.
+   * - The ports do not show that the parts of ``small_parts_burst`` reach the hash engine as a
+       burst, or that ``sched_own_overflow_mmax`` never fetches cell 0's dropped parts.
+     - The tests check the jobs, CE requests and outcomes that follow. The long *Y* jump is seen
+       only in the plan time, at most 1,200 cycles in the flagship (``make test-top``,
+       ``small_parts_burst``).
    * - The random simulation of the formal properties holds reset low from time zero.
      - A reset that is low from the start gives no falling edge, so its flops keep their random
        start values until the first clock edge, and the tracker's node tables can take one write of

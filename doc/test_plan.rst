@@ -208,6 +208,63 @@ transfers whose setup phase follows the access phase of a transfer from the othe
 idle cycle, and the test fails when there is none. Every top-level test also checks that the
 back-to-back transfers seen at the pins are exactly those that the manager sent.
 
+Directed tests of the planning rules
+------------------------------------
+
+The top-level tests below drive cases that the design review asked for. Each compares every job
+and CE request with the model, and checks ``LAST_PLAN`` and ``LAST_PLAN_SLOT`` of every carrier
+that takes part against hand-worked values. Where the overlap of candidates depends on *Y*, the
+expected word is the model's own record for that plan. The ``sched_*`` tests and the scheduled
+plans of ``small_parts_burst`` need cross-carrier scheduling and run in the flagship only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it drives
+   * - ``sched_own_absent``
+     - Cell 0 schedules cells 1 and 2, and set 3 (L = 2, N = 48) is on time for all of them, but
+       cell 0 does not monitor it. First its group mask leaves out group 0, then cell 0 is put in
+       a 250-slot skip by a found result. Each way runs with cell 0's M below and above that of
+       cell 1 (2 and 8, 8 and 2), with two scheduled carriers (M 2, 3 and 6, and 7, 4 and 3), and
+       once with the largest M on a scheduled carrier whose group mask leaves it out too. The
+       floor terms must follow Mmax over every carrier whose set 3 is enabled.
+   * - ``sched_own_overflow_mmax``
+     - Cell 0 schedules cells 1 and 2, with sets of prio 0, 1 and 2 on their own CORESETs and a
+       different M on each carrier, so that Mmax comes from cell 0 in two sets and from cell 1 in
+       one. Cell 0 overflows its own limit on prio 0 (all three parts dropped), then on prio 1,
+       then has a common overflow. Cells 1 and 2 keep all their parts each time.
+   * - ``small_parts_burst``
+     - The first slot after 70 inactive slots at numerology 3, so the *Y* values take a long jump.
+       Cell 0 has ten user-specific sets of one candidate each on CORESET 0, first at one level
+       with ten DCI sizes (with loose limits and with a candidate limit of 7), then at five levels
+       on two occasions (with loose limits and with a CCE limit of 20). In the flagship, cell 0
+       then schedules the other seven cells with the same sets, with candidate limits of *c* + 3
+       and then with CCE limits of 4·*c* on carrier *c*.
+
+The results case of ``reset_traffic`` resets just after a result is accepted. It holds results
+back until a job is outstanding and then lets them go. It draws loose limits and puts every set
+in both groups, because the limits of some draws roll back nearly every plan and a switch to a
+group with no sets stops planning for good. If no job is outstanding after 64 slots, the test
+says so in the log and resets with no result in flight.
+
+The hash unit bench has three tests from the same review, besides its directed, random and
+throughput tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it covers
+   * - ``degenerate``
+     - K = 1 with n_CI 6 and 7, K = 0 and several empty levels, and Mmax above K
+   * - ``sweep``
+     - Every N from 1 to 256 at every level
+   * - ``reset_full``
+     - A reset with every set-up stage full, and an access in the first cycle after it
+
 Counting them
 -------------
 

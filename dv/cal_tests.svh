@@ -227,6 +227,9 @@ task automatic run_test(input string name);
     "sched_common_overflow": test_sched_common_overflow();
     "sched_zero_limits": test_sched_zero_limits();
     "sched_p2": test_sched_p2();
+    "sched_own_absent": test_sched_own_absent();
+    "sched_own_overflow_mmax": test_sched_own_overflow_mmax();
+    "small_parts_burst": test_small_parts_burst();
     "p1_consecutive": test_p1_consecutive();
     "settings_queue": test_settings_queue();
     "late_order": test_late_order();
@@ -2181,6 +2184,321 @@ task automatic test_sched_p2();
     expect_outcome(1, 0, 0, 0, 1, "four candidates against 3");
     expect_outputs(4, 16, "P2");
   end
+endtask
+
+// sched_own_absent
+
+// Cell 0 plans its common set 0 (two candidates on eight CCEs) and set 3 on CORESET 0 at L = 2,
+// which it does not monitor here. m[d] is set 3's M on carrier d and joins marks the scheduled
+// carriers that monitor it. N is 48, so every candidate of set 3 has its own CCEs.
+task automatic own_absent_slots(input string what, input int unsigned m[3],
+                                input bit [2:0] joins);
+  int unsigned jobs = 2;
+  int unsigned cces = 8;
+  bit [31:0] slot_word;
+  for (int d = 1; d < 3; d++) begin
+    if (!joins[d]) continue;
+    jobs += m[d];
+    cces += 2 * m[d];
+  end
+  for (int i = 0; i < 3; i++) begin
+    mark_outputs();
+    u_timing.run_slots(1, 3000);
+    expect_outcome(0, 0, 2, 8, 0, {what, ", common set only"});
+    for (int d = 1; d < 3; d++) begin
+      if (joins[d]) begin
+        expect_outcome(d, 0, m[d], 2 * m[d], 0, what);
+      end else begin
+        rd(counter_reg(d, OffLastPlanSlot), slot_word);
+        check(slot_word != plan_slot_word(0), $sformatf("%s: cell %0d takes no part, %s 0x%08h",
+                                                        what, d, "LAST_PLAN_SLOT", slot_word));
+      end
+    end
+    expect_outputs(jobs, cces, what);
+  end
+endtask
+
+function automatic void own_absent_m(int unsigned m0, int unsigned m1, int unsigned m2);
+  fw_cfg[0].sets[3].m = levels(0, m0, 0, 0, 0);
+  fw_cfg[1].sets[3].m = levels(0, m1, 0, 0, 0);
+  fw_cfg[2].sets[3].m = levels(0, m2, 0, 0, 0);
+endfunction
+
+task automatic test_sched_own_absent();
+  cell_cfg_t cfg;
+  bit sent;
+  if (!cross_carrier_build()) begin
+    fw_start(0);
+    return;
+  end
+
+  // Set 3 of cell 0 is only for group 1, and cell 0 stays in group 0
+  cfg = empty_cell(1);
+  cfg.sets[0] = every_slot_set(1, 0, 1'b1, 0, 8'd40, 8'd0, levels(0, 0, 2, 0, 0));
+  cfg.sets[3] = every_slot_set(0, 0, 1'b0, 0, 8'd40, 8'd0, levels(0, 2, 0, 0, 0));
+  cfg.sets[3].group_mask = 2'b10;
+  fw_cfg[0] = cfg;
+  fw_cfg[1] = carrier_copy(cfg, 0, 1);
+  fw_cfg[1].sets[3].group_mask = 2'b11;
+  fw_cfg[2] = carrier_copy(cfg, 0, 2);
+  fw_cfg[2].sets[3].group_mask = 2'b11;
+  own_absent_m(2, 8, 0);
+  group_bring_up(8'h03, 1);
+  traffic_clean();
+  own_absent_slots("group mask, M 2 and 8", '{2, 8, 0}, 3'b010);
+
+  own_absent_m(8, 2, 0);
+  group_update(8'h03);
+  own_absent_slots("group mask, M 8 and 2", '{8, 2, 0}, 3'b010);
+
+  // Two scheduled carriers
+  own_absent_m(2, 3, 6);
+  group_update(8'h07);
+  fw_set_active(8'h07);
+  own_absent_slots("group mask, M 2, 3 and 6", '{2, 3, 6}, 3'b110);
+
+  own_absent_m(7, 4, 3);
+  group_update(8'h07);
+  own_absent_slots("group mask, M 7, 4 and 3", '{7, 4, 3}, 3'b110);
+
+  // The largest M on a scheduled carrier that is out of its group as well
+  own_absent_m(2, 5, 8);
+  fw_cfg[2].sets[3].group_mask = 2'b10;
+  group_update(8'h07);
+  own_absent_slots("M 2, 5 and 8, cell 2 out of its group", '{2, 5, 8}, 3'b010);
+
+  // Cell 0 monitors set 3 in both groups but is put in a long skip. Its common set gives the
+  // job that carries the skip.
+  fw_cfg[0].sets[3].group_mask = 2'b11;
+  fw_cfg[0].skip_delay = 4'd0;
+  fw_cfg[0].skip_duration[0] = 8'd250;
+  fw_cfg[2].sets[3].group_mask = 2'b11;
+  fw_cfg[2].sets[3].enable = 1'b0;
+  own_absent_m(2, 8, 0);
+  group_update(8'h07);
+  u_lanes.keep_carriers = 8'h01;
+  u_timing.run_slots(1, 3000);
+  wait_outputs_quiet(24);
+  u_lanes.answer_carrier(0, 1'b1, 3'd4, sent);
+  check(sent, "a job of cell 0 to carry the skip");
+  u_lanes.keep_carriers = '0;
+  u_timing.run_slots(1, 3000);
+  wait_drained(48);
+  rd_expect(counter_reg(0, OffCellState), 32'h2, 32'h2, "cell 0 skipping");
+  own_absent_slots("skip, M 2 and 8", '{2, 8, 0}, 3'b010);
+
+  own_absent_m(8, 2, 0);
+  group_update(8'h03);
+  own_absent_slots("skip, M 8 and 2", '{8, 2, 0}, 3'b010);
+
+  fw_cfg[2].sets[3].enable = 1'b1;
+  own_absent_m(2, 3, 6);
+  group_update(8'h07);
+  own_absent_slots("skip, M 2, 3 and 6", '{2, 3, 6}, 3'b110);
+
+  own_absent_m(7, 4, 3);
+  group_update(8'h07);
+  own_absent_slots("skip, M 7, 4 and 3", '{7, 4, 3}, 3'b110);
+  rd_expect(counter_reg(0, OffCellState), 32'h2, 32'h2, "cell 0 still skipping");
+endtask
+
+// sched_own_overflow_mmax
+
+// Sets 0 to 2 have prio 0 to 2, each on its own CORESET at one level with N = 48, and each M
+// differs on the three carriers. Cell 2 has n_CI 5, so the parts that the cases keep share no
+// CCE.
+//
+//   set  L  cell 0  cell 1  cell 2  Mmax
+//   0    2  6       8       3       8
+//   1    1  7       2       5       7
+//   2    4  8       3       5       8
+function automatic cell_cfg_t overflow_mmax_cell();
+  cell_cfg_t cfg = empty_cell(1);
+  cfg.sets[0] = every_slot_set(0, 0, 1'b0, 0, 8'd40, 8'd0, levels(0, 6, 0, 0, 0));
+  cfg.sets[1] = every_slot_set(1, 0, 1'b0, 1, 8'd40, 8'd0, levels(7, 0, 0, 0, 0));
+  cfg.sets[2] = every_slot_set(2, 0, 1'b0, 2, 8'd40, 8'd0, levels(0, 0, 8, 0, 0));
+  return cfg;
+endfunction
+
+task automatic overflow_mmax_slots(input string what, input int unsigned candidates,
+                                   input int unsigned cces, input int unsigned dropped,
+                                   input int unsigned jobs, input int unsigned ce_requests);
+  for (int i = 0; i < 3; i++) begin
+    mark_outputs();
+    u_timing.run_slots(1, 3000);
+    expect_outcome(0, 0, candidates, cces, dropped, what);
+    expect_outcome(1, 0, 13, 30, 0, {what, ", cell 1 keeps all"});
+    expect_outcome(2, 0, 13, 31, 0, {what, ", cell 2 keeps all"});
+    expect_outputs(jobs, ce_requests, what);
+  end
+endtask
+
+task automatic test_sched_own_overflow_mmax();
+  cell_cfg_t cfg;
+  if (!cross_carrier_build()) begin
+    fw_start(0);
+    return;
+  end
+
+  // Cell 1 keeps 13 candidates on 30 CCEs and cell 2 13 on 31, 26 jobs and 61 CE requests
+  cfg = overflow_mmax_cell();
+  cfg.cand_limit = 11'd4;
+  fw_cfg[0] = cfg;
+  fw_cfg[1] = carrier_copy(cfg, 0, 1);
+  fw_cfg[1].sets[0].m = levels(0, 8, 0, 0, 0);
+  fw_cfg[1].sets[1].m = levels(2, 0, 0, 0, 0);
+  fw_cfg[1].sets[2].m = levels(0, 0, 3, 0, 0);
+  fw_cfg[2] = carrier_copy(cfg, 0, 5);
+  fw_cfg[2].sets[0].m = levels(0, 3, 0, 0, 0);
+  fw_cfg[2].sets[1].m = levels(5, 0, 0, 0, 0);
+  fw_cfg[2].sets[2].m = levels(0, 0, 5, 0, 0);
+  group_bring_up(8'h07, 1);
+  traffic_clean();
+  fw_clear_irq();
+
+  // Set 0's six candidates against 4, so cell 0 keeps nothing
+  overflow_mmax_slots("prio 0 over cell 0's limit", 0, 0, 3, 26, 61);
+
+  // Set 0 fits in 10 and set 1 does not
+  fw_cfg[0].cand_limit = 11'd10;
+  group_update(8'h01);
+  overflow_mmax_slots("prio 1 over cell 0's limit", 6, 12, 2, 32, 73);
+  rd_expect(counter_reg(0, OffCommonOverflows), 32'd0, '1, "cell 0 COMMON_OVERFLOWS");
+
+  // Common set 3 gives four candidates on 16 CCEs against a limit of 3
+  fw_cfg[0].cand_limit = 11'd3;
+  fw_cfg[0].sets[3] = every_slot_set(1, 4, 1'b1, 0, 8'd40, 8'd0, levels(0, 0, 4, 0, 0));
+  group_update(8'h01);
+  fw_clear_irq();
+  overflow_mmax_slots("common overflow", 4, 16, 3, 30, 77);
+  rd_expect(RegIrqStatus, 32'h4, 32'h4, "IRQ_STATUS.common_overflow");
+  rd_expect(counter_reg(0, OffCellEvents), 32'h3, 32'h3,
+            "cell 0 common_overflow and set_dropped");
+  for (int d = 1; d < 3; d++) begin
+    rd_expect(counter_reg(d, OffCellEvents), 32'h0, 32'h3,
+              $sformatf("cell %0d has neither event", d));
+    rd_expect(counter_reg(d, OffDroppedSets), 32'd0, '1, $sformatf("cell %0d DROPPED_SETS", d));
+  end
+endtask
+
+// small_parts_burst
+
+// The outcome of a carrier's latest plan as the model recorded it, read once it has settled
+task automatic expect_model_outcome(input int unsigned carrier, input int unsigned sched_cell,
+                                    input string what);
+  cal_ref_pkg::cal_outcome_t expected;
+  bit [31:0] data;
+  wait_drained(48);
+  repeat (24) @(posedge clk);
+  expected = model.expected_outcome(carrier);
+  check(model.outcome_settled(carrier, cycle) &&
+            expected.last_plan_slot == plan_slot_word(sched_cell),
+        $sformatf("%s: the model has settled the plan of cell %0d", what, carrier));
+  rd(counter_reg(carrier, OffLastPlan), data);
+  check(data == expected.last_plan,
+        $sformatf("%s: LAST_PLAN of cell %0d 0x%08h, model 0x%08h", what, carrier, data,
+                  expected.last_plan));
+  rd(counter_reg(carrier, OffLastPlanSlot), data);
+  check(data == expected.last_plan_slot,
+        $sformatf("%s: LAST_PLAN_SLOT of cell %0d 0x%08h, model 0x%08h", what, carrier, data,
+                  expected.last_plan_slot));
+  note($sformatf("%s: cell %0d LAST_PLAN 0x%08h", what, carrier, expected.last_plan));
+endtask
+
+// Ten user-specific sets of one candidate each on CORESET 0. With one level they all start on
+// the same CCEs and differ only in DCI size.
+function automatic cell_cfg_t one_candidate_cell(bit mixed_levels);
+  cell_cfg_t cfg = empty_cell(3);
+  int unsigned level;
+  int unsigned symbol;
+  bit [4:0][3:0] m;
+  for (int k = 0; k < NumSets; k++) begin
+    level = mixed_levels ? k % NumLevels : 1;
+    symbol = (mixed_levels && k >= 5) ? 3 : 0;
+    m = '0;
+    m[level] = 4'd1;
+    cfg.sets[k] = every_slot_set(0, symbol, 1'b0, (k * 7) % NumSets, 8'(40 + 2 * k), 8'd0, m);
+  end
+  return cfg;
+endfunction
+
+// Active for two slots, inactive for 70 ticked slots, then the first active slot. active_mask
+// stays set after it.
+task automatic burst_after_gap(input bit [7:0] active_mask);
+  fw_set_active(active_mask);
+  u_timing.run_slots(2, 3000);
+  wait_drained(32);
+  fw_set_active(8'h00);
+  u_timing.run_slots(70, 60);
+  fw_set_active(active_mask);
+  mark_outputs();
+  u_timing.run_slots(1, 5000);
+endtask
+
+task automatic test_small_parts_burst();
+  int unsigned kept;
+  int unsigned jobs;
+  fw_start(1);
+  for (int c = 0; c < Cells; c++) u_timing.set_cell(c, 3, 100 + c, 0);
+  traffic_clean();
+
+  // One cell, one level: every set adds a DCI size, and the candidate limit takes three sets
+  fw_cfg[0] = one_candidate_cell(1'b0);
+  fw_configure_cells(8'h01);
+  burst_after_gap(8'h01);
+  expect_outcome(0, 0, 10, 2, 0, "ten one-candidate sets after a gap");
+  expect_outputs(10, 2, "ten one-candidate sets after a gap");
+
+  fw_cfg[0].cand_limit = 11'd7;
+  fw_configure_cells(8'h01);
+  burst_after_gap(8'h01);
+  expect_outcome(0, 0, 7, 2, 3, "candidate limit 7 after a gap");
+  expect_outputs(7, 2, "candidate limit 7 after a gap");
+
+  // Five levels on two occasions, where what overlaps depends on Y
+  fw_cfg[0] = one_candidate_cell(1'b1);
+  fw_configure_cells(8'h01);
+  burst_after_gap(8'h01);
+  expect_model_outcome(0, 0, "five levels after a gap");
+  fw_cfg[0].cce_limit = 12'd20;
+  fw_configure_cells(8'h01);
+  burst_after_gap(8'h01);
+  expect_model_outcome(0, 0, "five levels, CCE limit 20, after a gap");
+
+  if (!cross_carrier_build()) return;
+
+  // Cell 0 schedules the other seven with one level. Carrier c has n_CI c, so each has its own
+  // two CCEs, and its candidate limit is c + 3 from cell 1 on.
+  fw_set_active(8'h00);
+  wait_drained(32);
+  fw_cfg[0] = one_candidate_cell(1'b0);
+  jobs = 10;
+  for (int c = 1; c < Cells; c++) begin
+    fw_cfg[c] = carrier_copy(fw_cfg[0], 0, c);
+    fw_cfg[c].cand_limit = 11'(c + 3);
+    jobs += (c + 3 < 10) ? c + 3 : 10;
+  end
+  group_update(all_cells());
+  burst_after_gap(all_cells());
+  expect_outcome(0, 0, 10, 2, 0, "scheduling cell after a gap");
+  for (int c = 1; c < Cells; c++) begin
+    kept = (c + 3 < 10) ? c + 3 : 10;
+    expect_outcome(c, 0, kept, 2, 10 - kept, $sformatf("carrier %0d after a gap", c));
+  end
+  expect_outputs(jobs, 2 * Cells, "eight carriers of one-candidate sets after a gap");
+
+  // The same with five levels on every carrier
+  fw_set_active(8'h00);
+  wait_drained(32);
+  fw_cfg[0] = one_candidate_cell(1'b1);
+  for (int c = 1; c < Cells; c++) begin
+    fw_cfg[c] = carrier_copy(fw_cfg[0], 0, c);
+    fw_cfg[c].cce_limit = 12'(4 * c);
+  end
+  group_update(all_cells());
+  burst_after_gap(all_cells());
+  for (int c = 0; c < Cells; c++)
+    expect_model_outcome(c, 0, $sformatf("five levels, carrier %0d after a gap", c));
 endtask
 
 // p1_consecutive

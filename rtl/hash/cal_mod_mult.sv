@@ -38,6 +38,9 @@ module cal_mod_mult (
   logic       [  MulW-1:0] sum_q;
   logic       [  MulW-1:0] diff_q;
   logic                    below_q;
+  logic                    first_q;
+  logic                    double_q;
+  logic                    add_q;
 
   logic       [  MulW-1:0] partial;
   logic       [  MulW-1:0] doubled;
@@ -54,15 +57,19 @@ module cal_mod_mult (
   assign doubled = {partial[MulW-2:0], 1'b0};
   assign product = partial[HashW-1:0];
   assign busy = (state_q != MulIdle);
-  assign add_step = (state_q == MulAdd);
+  assign add_step = add_q;
 
-  // Correction adder: X - D at the first step, 2P - D when doubling, P + X - D when adding
+  // Correction adder: X - D at the first step, 2P - D when doubling, P + X - D when adding.
+  // The operand selects come from decoded state flops, because a decode of state_q fanned out
+  // to both adders was the slowest path of the flagship build.
   always_comb begin
-    unique case (state_q)
-      MulFirst:  diff_a = MulW'(multiplicand_q);
-      MulDouble: diff_a = doubled;
-      default:   diff_a = partial;
-    endcase
+    if (first_q) begin
+      diff_a = MulW'(multiplicand_q);
+    end else if (double_q) begin
+      diff_a = doubled;
+    end else begin
+      diff_a = partial;
+    end
     diff_b = add_step ? multiplicand_minus_d_q : ~MulW'(modulus);
   end
 
@@ -100,10 +107,16 @@ module cal_mod_mult (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= MulIdle;
-      count_q <= '0;
+      state_q  <= MulIdle;
+      first_q  <= 1'b0;
+      double_q <= 1'b0;
+      add_q    <= 1'b0;
+      count_q  <= '0;
     end else begin
-      state_q <= state_next;
+      state_q  <= state_next;
+      first_q  <= state_next == MulFirst;
+      double_q <= state_next == MulDouble;
+      add_q    <= state_next == MulAdd;
       if (start) begin
         count_q <= CountW'(HashW - 1);
       end else if (busy && bit_done && count_q != '0) begin
@@ -153,6 +166,9 @@ module cal_mod_mult (
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy && !preset);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   first_q == (state_q == MulFirst) && double_q == (state_q == MulDouble)
+                   && add_q == (state_q == MulAdd));
   assert property (@(posedge clk) disable iff (!rst_n) preset |-> !busy);
   assert property (@(posedge clk) disable iff (!rst_n) start |-> product < modulus);
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> $stable(modulus));

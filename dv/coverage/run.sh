@@ -7,7 +7,69 @@ jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-600}
 start=$(date +%s)
 
-for tool in verilator verilator_coverage python3 timeout stdbuf xargs; do
+# The verilated model is compiled by a make of its own, not by verilator --build, so that the
+# compile takes the job slots of the parent make instead of adding a pool of its own.
+build_one() {
+  local build=$1 began=$SECONDS
+  local files="-f rtl/${build}.f -f dv/tb.f" top=tb_top defines="" log="$out/log/build_${build}.log"
+  if [ "$build" = reduced ]; then defines="+define+CAL_REDUCED"; fi
+  if [ -f "dv/unit/${build}.f" ]; then files="-f dv/unit/${build}.f"; top="tb_${build}"; fi
+  if [ ! -f "rtl/${build}.f" ] && [ ! -f "dv/unit/${build}.f" ]; then
+    echo "BUILD-FAIL $build (no file list)"
+    return
+  fi
+  # shellcheck disable=SC2086
+  if verilator --main --exe --timing --assert --coverage-line --coverage-user \
+       --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style $defines $files \
+       --top-module "$top" --prefix Vsim -Mdir "$out/build/$build" >"$log" 2>&1 \
+     && make --no-print-directory -C "$out/build/$build" -f Vsim.mk -f "$PWD/$here/build.mk" \
+       OPT_FAST=-O1 OPT_GLOBAL=-O1 >>"$log" 2>&1 \
+     && [ -x "$out/build/$build/Vsim" ]; then
+    touch "$out/build/$build.done"
+    echo "BUILD $build ($(( SECONDS - began )) s)"
+  else
+    echo "BUILD-FAIL $build ($(( SECONDS - began )) s, $log)"
+  fi
+}
+
+# Plusargs of the override list come first, so they win over those of the test list
+run_one() {
+  local build=$1 test=$2 seed=$3
+  shift 3
+  local name="${build}_${test}_${seed}"
+  local log="$out/log/$name.log" data="$out/data/$name.dat"
+  local extra
+  extra=$(awk -v b="$build" -v t="$test" '!/^\s*(#|$)/ && $1 == b && $2 == t { $1 = $2 = ""; print }' \
+    "$here/plusargs.list")
+  if [ ! -f "$out/build/$build.done" ]; then
+    echo "FAIL $build $test $seed (no build)"
+    return
+  fi
+  # Verilator draws a fresh seed for +verilator+seed+0, so seed 0 runs as 1 to stay repeatable
+  local sim_seed=$seed
+  [ "$seed" = 0 ] && sim_seed=1
+  local began=$SECONDS
+  # shellcheck disable=SC2086
+  if timeout "$timeout_s" stdbuf -oL "$out/build/$build/Vsim" +TEST="$test" $extra "$@" \
+       +verilator+seed+"$sim_seed" +verilator+coverage+file+"$data" >"$log" 2>&1 \
+     && grep -Eq '^[0-9]+ passed, 0 failed$' "$log" && [ -f "$data" ]; then
+    echo "PASS $build $test $seed ($(( SECONDS - began )) s)"
+  elif grep -Eq "^$build +$test +$seed\b" dv/known_failures.list 2>/dev/null; then
+    echo "KNOWN $build $test $seed ($(( SECONDS - began )) s, $log)"
+  else
+    echo "FAIL $build $test $seed ($(( SECONDS - began )) s, $log)"
+  fi
+}
+
+# One build or run, as a job of dv/jobs.mk
+if [ "${1:-}" = --one ]; then
+  step=$2
+  shift 2
+  "${step}_one" "$@"
+  exit 0
+fi
+
+for tool in verilator verilator_coverage python3 timeout stdbuf xargs make; do
   command -v "$tool" >/dev/null 2>&1 || { echo "missing tool: $tool"; echo "0 passed, 1 failed"; exit 1; }
 done
 
@@ -37,69 +99,44 @@ if [ -f "$here/skip.list" ]; then
   mv "$out/tests.kept" "$out/tests.list"
 fi
 
-# Builds: both tops, and every unit bench that the unit list names
+# Jobs: a build of both tops and of every unit bench that the unit list names, then the runs,
+# each run after its own build. The unit benches build ahead of the tops, because the budget bench
+# makes the largest generated code and its build is the longest job of make ci.
 benches=$(awk '{ print $1 }' "$out/tests.list" | sort -u)
+{
+  for bench in $benches; do
+    [ -f "dv/unit/${bench}.f" ] && echo "build $bench"
+  done
+  for bench in $benches; do
+    [ -f "dv/unit/${bench}.f" ] || echo "build $bench"
+  done
+  # Runs with the most slots first, after the plusargs overrides
+  awk 'NR == FNR { if ($0 !~ /^[[:space:]]*(#|$)/) for (i = 3; i <= NF; i++)
+                     if ($i ~ /^\+SLOTS=/) short[$1 " " $2] = substr($i, 8); next }
+       { slots = 0; for (i = 4; i <= NF; i++) if ($i ~ /^\+SLOTS=/) slots = substr($i, 8)
+         if (($1 " " $2) in short) slots = short[$1 " " $2]
+         printf "%d\t%d\trun %s\n", slots, FNR, $0 }' "$here/plusargs.list" "$out/tests.list" \
+    | sort -t $'\t' -k1,1nr -k2,2n | cut -f 3-
+} > "$out/jobs.txt"
+awk '$1 == "build" { job[$2] = NR } $1 == "run" { print "job" NR ": job" job[$2] }' \
+  "$out/jobs.txt" > "$out/jobs_order.mk"
+count=$(grep -c . "$out/jobs.txt")
 
-build_one() {
-  local build=$1
-  local files="-f rtl/${build}.f -f dv/tb.f" top=tb_top defines=""
-  if [ "$build" = reduced ]; then defines="+define+CAL_REDUCED"; fi
-  if [ -f "dv/unit/${build}.f" ]; then files="-f dv/unit/${build}.f"; top="tb_${build}"; fi
-  if [ ! -f "rtl/${build}.f" ] && [ ! -f "dv/unit/${build}.f" ]; then
-    echo "BUILD-FAIL $build (no file list)"
-    return
-  fi
-  # shellcheck disable=SC2086
-  if verilator --binary --timing --assert --coverage-line --coverage-user \
-       --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style $defines $files \
-       --top-module "$top" --prefix Vsim -Mdir "$out/build/$build" -j "$BUILD_JOBS" \
-       -MAKEFLAGS "-f $PWD/$here/build.mk OPT_FAST=-O1 OPT_GLOBAL=-O1" \
-       >"$out/log/build_${build}.log" 2>&1 && [ -x "$out/build/$build/Vsim" ]; then
-    echo "BUILD $build"
-  else
-    echo "BUILD-FAIL $build ($out/log/build_${build}.log)"
-  fi
-}
-export -f build_one
-export out here
-count=$(echo "$benches" | wc -w)
-export BUILD_JOBS=$(( (jobs + count - 1) / count ))
-echo "$benches" | xargs -P "$jobs" -n 1 bash -c 'build_one "$1"' _ | tee "$out/builds.txt"
-echo "builds done after $(( $(date +%s) - start )) s"
-
-# Runs. Plusargs of the override list come first, so they win over those of the test list.
-run_one() {
-  local build=$1 test=$2 seed=$3
-  shift 3
-  local name="${build}_${test}_${seed}"
-  local log="$out/log/$name.log" data="$out/data/$name.dat"
-  local extra
-  extra=$(awk -v b="$build" -v t="$test" '!/^\s*(#|$)/ && $1 == b && $2 == t { $1 = $2 = ""; print }' \
-    "$here/plusargs.list")
-  if ! grep -q "^BUILD $build\$" "$out/builds.txt"; then
-    echo "FAIL $build $test $seed (no build)"
-    return
-  fi
-  # Verilator draws a fresh seed for +verilator+seed+0, so seed 0 runs as 1 to stay repeatable
-  local sim_seed=$seed
-  [ "$seed" = 0 ] && sim_seed=1
-  local began=$SECONDS
-  # shellcheck disable=SC2086
-  if timeout "$timeout_s" stdbuf -oL "$out/build/$build/Vsim" +TEST="$test" $extra "$@" \
-       +verilator+seed+"$sim_seed" +verilator+coverage+file+"$data" >"$log" 2>&1 \
-     && grep -Eq '^[0-9]+ passed, 0 failed$' "$log" && [ -f "$data" ]; then
-    echo "PASS $build $test $seed ($(( SECONDS - began )) s)"
-  elif grep -Eq "^$build +$test +$seed\b" dv/known_failures.list 2>/dev/null; then
-    echo "KNOWN $build $test $seed ($(( SECONDS - began )) s, $log)"
-  else
-    echo "FAIL $build $test $seed ($(( SECONDS - began )) s, $log)"
-  fi
-}
-export -f run_one
-export timeout_s
-
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$out/tests.list" | tee "$out/runs.txt"
-echo "runs done after $(( $(date +%s) - start )) s"
+# Under a parent make the job count comes from its job slots
+job_flags=(-j "$jobs")
+[[ ${MAKEFLAGS:-} == *jobserver-auth* ]] && job_flags=()
+make -s --no-print-directory "${job_flags[@]}" -f dv/jobs.mk JOB_LIST="$out/jobs.txt" \
+  JOB_ORDER="$out/jobs_order.mk" JOB_COMMAND="$here/run.sh --one" OUT="$out" TEST_TIMEOUT="$timeout_s" \
+  | tee "$out/jobs.log"
+grep '^BUILD' "$out/jobs.log" > "$out/builds.txt"
+grep -v '^BUILD' "$out/jobs.log" > "$out/runs.txt"
+echo "builds and runs done after $(( $(date +%s) - start )) s"
+missing=$(( count - $(grep -c . "$out/jobs.log") ))
+if [ "$missing" -ne 0 ]; then
+  echo "$missing builds or runs gave no result"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # Merge of the passing runs only
 mapfile -t passed < <(awk '$1 == "PASS" { print "'"$out"'/data/" $2 "_" $3 "_" $4 ".dat" }' "$out/runs.txt")

@@ -35,15 +35,26 @@ simulate() {
     echo "FAIL sim_seed_$seed $(( $(date +%s) - start ))s ($log)"
   fi
 }
-export -f prove simulate
-export out cycles
+# One task or seed, as a job of dv/jobs.mk
+if [ "${1:-}" = --one ]; then
+  shift
+  "$@"
+  exit 0
+fi
 
 {
   printf 'prove %s\n' $tasks
   seq 1 "$seeds" | sed 's/^/simulate /'
-} | xargs -P "$jobs" -L 1 bash -c '"$@"' _ | tee "$out/summary.txt"
+} > "$out/jobs.txt"
+count=$(grep -c . "$out/jobs.txt")
+
+# Under a parent make the job count comes from its job slots
+job_flags=(-j "$jobs")
+[[ ${MAKEFLAGS:-} == *jobserver-auth* ]] && job_flags=()
+make -s --no-print-directory "${job_flags[@]}" -f ../jobs.mk JOB_LIST="$out/jobs.txt" \
+  JOB_COMMAND="./run_formal.sh --one" OUT="$out" FORMAL_CYCLES="$cycles" | tee "$out/summary.txt"
 
 passed=$(grep -c '^PASS' "$out/summary.txt")
-failed=$(grep -vc '^PASS' "$out/summary.txt")
+failed=$(( count - passed ))
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]

@@ -6,8 +6,6 @@ table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 out=${OUT:-build/mutants}
 jobs=${JOBS:-$(nproc)}
-mkdir -p "$out"
-units=" $* "
 
 run_mutant() {
   local id=$1 unit=$2 file=$4 line=$5 old=$6 new=$7 test=$8
@@ -42,14 +40,25 @@ run_mutant() {
     echo "NORUN $id $unit $file:$line"
   fi
 }
-export -f run_mutant
-export out
+# One row of the table, as a job of dv/jobs.mk
+if [ "${1:-}" = --one ]; then
+  row=$(awk -F '\t' -v id="$2" 'NR > 1 && $1 == id' "$table")
+  IFS=$'\t' read -r id unit class file line old new test <<< "$row"
+  run_mutant "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test"
+  exit 0
+fi
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit class file line old new test; do
-  if [ "$units" = "  " ] || [[ $units == *" $unit "* ]]; then
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test"
-  fi
-done | xargs -0 -n 8 -P "$jobs" bash -c 'run_mutant "$@"' _ | sort | tee "$out/summary.txt"
+mkdir -p "$out"
+units=" $* "
+tail -n +2 "$table" | awk -F '\t' -v units="$units" 'units == "  " || index(units, " " $2 " ") { print $1 }' \
+  > "$out/jobs.txt"
+count=$(grep -c . "$out/jobs.txt")
+
+# Under a parent make the job count comes from its job slots
+job_flags=(-j "$jobs")
+[[ ${MAKEFLAGS:-} == *jobserver-auth* ]] && job_flags=()
+make -s --no-print-directory "${job_flags[@]}" -f dv/jobs.mk JOB_LIST="$out/jobs.txt" \
+  JOB_COMMAND="dv/mutants/run.sh --one" OUT="$out" | sort | tee "$out/summary.txt"
 
 killed=$(grep -c '^KILLED' "$out/summary.txt")
 gone=$(grep -c '^GONE\|^NORUN' "$out/summary.txt")
@@ -59,6 +68,9 @@ for id in $survivors; do
   grep -q "^$id"$'\t' "$waivers" 2>/dev/null || unwaived=$((unwaived + 1))
 done
 waived=$(( $(echo "$survivors" | grep -c . ) - unwaived ))
+missing=$(( count - $(grep -c . "$out/summary.txt") ))
+[ "$missing" -eq 0 ] || echo "$missing mutants gave no result"
 echo "$killed killed, $waived survivors waived, $gone gone or not run"
-echo "$killed passed, $((unwaived + gone)) failed"
-[ "$unwaived" -eq 0 ] && [ "$gone" -eq 0 ] && [ "$(tail -n +2 "$waivers" 2>/dev/null | grep -c .)" -le 2 ]
+echo "$killed passed, $((unwaived + gone + missing)) failed"
+[ "$unwaived" -eq 0 ] && [ "$gone" -eq 0 ] && [ "$missing" -eq 0 ] \
+  && [ "$(tail -n +2 "$waivers" 2>/dev/null | grep -c .)" -le 2 ]

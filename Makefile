@@ -12,40 +12,88 @@ export SIM_RUN SIM_DEFINE SIM_RANDOM_START SIM_SEED JOBS
 
 all: ci
 
-ci: lint elab test mutants coverage formal
+# Every step of CI at once, each in its own folder and log, with all their jobs sharing the JOBS
+# job slots of one make. Steps are listed by their longest job, longest first. A failed step does
+# not stop the others, and the closing table gives each step's result and closing line.
+CI_DIR := $(BUILD_DIR)/ci
+CI_STEPS := coverage formal test-top mutants test-unit lint elab
+
+ci:
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@date +%s > $(CI_DIR)/start
+	+@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix ci-,$(CI_STEPS)) || true
+	@echo
+	@printf '%-10s %-7s %7s  %s\n' Step Result Seconds "Closing line"
+	@passed=0; failed=0; failed_steps=; \
+	for step in $(CI_STEPS); do \
+	  result=FAIL; seconds=-; \
+	  [ -f $(CI_DIR)/$$step.status ] && read -r result seconds < $(CI_DIR)/$$step.status; \
+	  closing=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CI_DIR)/$$step.log 2>/dev/null | tail -n 1); \
+	  [ -n "$$closing" ] || result=FAIL; \
+	  set -- $${closing:-0 passed, 0 failed}; \
+	  passed=$$((passed + $$1)); failed=$$((failed + $$3)); \
+	  if [ "$$result" != pass ]; then failed_steps="$$failed_steps $$step"; [ "$$3" -gt 0 ] || failed=$$((failed + 1)); fi; \
+	  printf '%-10s %-7s %7s  %s\n' $$step $$result $$seconds "$${closing:-none, see $(CI_DIR)/$$step.log}"; \
+	done; \
+	for step in $$failed_steps; do \
+	  echo; echo "Last lines of $(CI_DIR)/$$step.log:"; tail -n 15 $(CI_DIR)/$$step.log 2>/dev/null; \
+	done; \
+	echo; echo "Wall time $$(( $$(date +%s) - $$(cat $(CI_DIR)/start) )) s, logs in $(CI_DIR)"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ -z "$$failed_steps" ]
+
+# One step of make ci, with its output in its own log. The closing table reports a failure.
+ci-%:
+	+@began=$$(date +%s); \
+	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then result=pass; else result=FAIL; fi; \
+	seconds=$$(( $$(date +%s) - began )); \
+	echo "$$result $$seconds" > $(CI_DIR)/$*.status; \
+	echo "$* $$result after $$seconds s"
 
 # A missing tool fails the run instead of skipping a check
 check-tools:
-	@for tool in $(SIM) $(SYNTH) verilator slang timeout xargs; do \
+	@for tool in $(SIM) $(SYNTH) verilator verilator_coverage slang sby yosys yosys-abc yices-smt2 \
+	    python3 timeout stdbuf xargs; do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
 lint:
-	@for build in $(BUILDS); do \
+	@passed=0; failed=0; \
+	for build in $(BUILDS); do \
 	  echo "lint $$build"; \
-	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/$$build.f --top-module cal_$$build || exit 1; \
-	  slang -q -f rtl/$$build.f --top cal_$$build || exit 1; \
-	done
+	  if verilator --lint-only -Wall lint/verilator.vlt -f rtl/$$build.f --top-module cal_$$build \
+	     && slang -q -f rtl/$$build.f --top cal_$$build; then \
+	    passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 elab:
-	@for build in $(BUILDS); do \
+	@passed=0; failed=0; \
+	for build in $(BUILDS); do \
 	  echo "elab $$build"; \
-	  $(ELAB_RUN) --top cal_$$build -f rtl/$$build.f || exit 1; \
-	done
+	  if $(ELAB_RUN) --top cal_$$build -f rtl/$$build.f; then \
+	    passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
+# The runners below start their jobs through a make of their own, which takes its job slots from
+# a parent make when there is one (make ci) and JOBS of them otherwise
 test: test-unit test-top
 
 test-unit:
-	OUT=$(BUILD_DIR)/unit dv/run_tests.sh dv/unit_tests.list dv/known_failures.list
+	+OUT=$(BUILD_DIR)/unit dv/run_tests.sh dv/unit_tests.list dv/known_failures.list
 
 test-top:
-	OUT=$(BUILD_DIR)/test dv/run_tests.sh dv/tests.list dv/known_failures.list
+	+OUT=$(BUILD_DIR)/test dv/run_tests.sh dv/tests.list dv/known_failures.list
 
 # RTL line and branch coverage and the test plan's cover points, measured under Verilator because
 # the simulator counts no coverage. The long tests run shortened, see dv/coverage/plusargs.list.
 # Every point of dv/coverage/cover_points.list must be hit.
 coverage:
-	OUT=$(BUILD_DIR)/coverage dv/coverage/run.sh
+	+OUT=$(BUILD_DIR)/coverage dv/coverage/run.sh
 
 # Synthesis of every build at the slow corner. A build fails on a tool error, on a log message of
 # SYNTH_LOG_STOP or on negative setup slack, and the other builds still run.
@@ -95,7 +143,7 @@ pnr:
 MUTANT_UNITS ?= store calendar hash tracker budget emitter feedback
 
 mutants:
-	OUT=$(BUILD_DIR)/mutants dv/mutants/run.sh $(MUTANT_UNITS)
+	+OUT=$(BUILD_DIR)/mutants dv/mutants/run.sh $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD_DIR)
@@ -103,4 +151,4 @@ clean:
 # Bounded proofs of admission and rollback, and the same properties in simulation with random
 # stimulus. Depths and sizes are in dv/formal/README.rst.
 formal:
-	OUT=$(BUILD_DIR)/formal dv/formal/run_formal.sh
+	+OUT=$(BUILD_DIR)/formal dv/formal/run_formal.sh

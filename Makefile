@@ -19,7 +19,7 @@ CI_DIR := $(BUILD_DIR)/ci
 CI_STEPS := coverage formal test-top mutants test-unit lint elab
 
 ci:
-	@rm -rf $(CI_DIR)
+	@rm -rf $(CI_DIR) $(BUILD_DIR)/coverage
 	@mkdir -p $(CI_DIR)
 	@date +%s > $(CI_DIR)/start
 	+@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix ci-,$(CI_STEPS)) || true
@@ -42,6 +42,21 @@ ci:
 	echo; echo "Wall time $$(( $$(date +%s) - $$(cat $(CI_DIR)/start) )) s, logs in $(CI_DIR)"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ -z "$$failed_steps" ]
+
+# The coverage builds lead the longest chain of make ci (the budget bench's build, then its runs),
+# and a parent make hands free job slots to whichever step asks first. So the other steps start
+# only once every build has a slot (at most JOBS - 2 of them), coverage has ended, or two minutes
+# have passed.
+ci-coverage-builds:
+	@for second in $$(seq 120); do \
+	  builds=$$(grep -cs '^build ' $(BUILD_DIR)/coverage/jobs.txt); \
+	  started=$$(ls $(BUILD_DIR)/coverage/build/*.started 2>/dev/null | wc -l); \
+	  [ -n "$$builds" ] && [ $$((started + 2)) -ge $$(( builds < $(JOBS) ? builds + 2 : $(JOBS) )) ] && break; \
+	  [ -f $(CI_DIR)/coverage.status ] && break; \
+	  sleep 1; \
+	done
+
+$(addprefix ci-,$(filter-out coverage,$(CI_STEPS))): | ci-coverage-builds
 
 # One step of make ci, with its output in its own log. The closing table reports a failure.
 ci-%:

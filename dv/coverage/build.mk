@@ -3,8 +3,12 @@
 # file holds a function of about 100,000 lines. GCC needs many minutes to optimize it, so files
 # over 3 MB are compiled without optimization and without the precompiled header, which was built
 # for the optimized flags. The design's evaluation code stays at OPT_FAST.
-LARGE_OBJECTS := $(patsubst %.cpp,%.o,$(notdir \
-  $(shell find . -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' -size +3M)))
+LARGE_OBJECTS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' \
+  -size +3M -printf '%s %f\n' | sort -nr | cut -d ' ' -f 2))
 
 $(LARGE_OBJECTS): override OPT_FAST := -O0
 $(LARGE_OBJECTS): override VK_PCH_I_FAST :=
+
+# Named ahead of the model on the command line, so that the largest files start compiling first
+large-objects: $(LARGE_OBJECTS)
+.PHONY: large-objects

@@ -14,6 +14,7 @@ build_one() {
   local files="-f rtl/${build}.f -f dv/tb.f" top=tb_top defines="" log="$out/log/build_${build}.log"
   if [ "$build" = reduced ]; then defines="+define+CAL_REDUCED"; fi
   if [ -f "dv/unit/${build}.f" ]; then files="-f dv/unit/${build}.f"; top="tb_${build}"; fi
+  touch "$out/build/$build.started"
   if [ ! -f "rtl/${build}.f" ] && [ ! -f "dv/unit/${build}.f" ]; then
     echo "BUILD-FAIL $build (no file list)"
     return
@@ -23,7 +24,7 @@ build_one() {
        --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style $defines $files \
        --top-module "$top" --prefix Vsim -Mdir "$out/build/$build" >"$log" 2>&1 \
      && make --no-print-directory -C "$out/build/$build" -f Vsim.mk -f "$PWD/$here/build.mk" \
-       OPT_FAST=-O1 OPT_GLOBAL=-O1 >>"$log" 2>&1 \
+       OPT_FAST=-O1 OPT_GLOBAL=-O1 large-objects default >>"$log" 2>&1 \
      && [ -x "$out/build/$build/Vsim" ]; then
     touch "$out/build/$build.done"
     echo "BUILD $build ($(( SECONDS - began )) s)"

@@ -6,8 +6,8 @@
 LARGE_OBJECTS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' \
   -size +3M -printf '%s %f\n' | sort -nr | cut -d ' ' -f 2))
 
-$(LARGE_OBJECTS): override OPT_FAST := -O0
-$(LARGE_OBJECTS): override VK_PCH_I_FAST :=
+$(LARGE_OBJECTS): private override OPT_FAST := -O0
+$(LARGE_OBJECTS): private override VK_PCH_I_FAST :=
 
 # Named ahead of the model on the command line, so that the largest files start compiling first
 large-objects: $(LARGE_OBJECTS)

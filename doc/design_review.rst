@@ -193,3 +193,124 @@ target 1), and reported two faults.
        and the testbench compares them with the model after every plan.
      - ``sched_p2`` and the mutant that loads the scheduling cell's limits for a scheduled
        carrier
+
+Review of the set-up pipeline, the kept Mmax and the two-bank memory
+--------------------------------------------------------------------
+
+Four changes were reviewed together from the plan alone: the hash set-up as a pipeline with the
+remainders of Y kept beside Y, Mmax worked out once per set and plan in the budget engine, the
+one-read-one-write memory built from two one-port banks and a live value table, and the tracker's
+node-table enables no longer gated with reset. The reviewer also worked the module splits of the
+feedback unit, the emitter and the budget engine's set-up. Cases that held include one conditional
+subtraction after adding two values below K, the floor term taken from floor(K/Mmax), a table
+commit during planning (the swap waits for the planner and the Y unit to be idle), a reset in
+mid-reduction, and read-during-write of the two-bank memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - N = 20, L = 16 (K = 1), n_CI = 7. Reducing n_CI by three subtractions of K gives 4, so the
+       start lands at CCE 32 of a 20-CCE CORESET. Every level with K = 1 fails for n_CI of 6 or 7.
+     - high
+     - n_CI is reduced by conditional subtractions of 4K, 2K and K in that order, which leaves it
+       below K for every K of 1 or more.
+     - hash unit bench ``degenerate`` and ``sweep``
+   * - Q2
+     - K = 255, Mmax = 3. A stage that takes two quotient bits needs three compares, and one
+       adder-subtractor a stage can only give them by chaining a borrow into a select in the same
+       cycle.
+     - medium
+     - Every reduction takes one bit a stage, with one compare-subtract whose borrow is registered
+       and applied in the next stage.
+     - hash unit bench ``sweep``, ``make synth``
+   * - Q3
+     - N = 8 gives K = 0 at L = 16. A reduction that subtracts while the remainder is at least K
+       never ends, and the plan hangs.
+     - medium
+     - Every reduction has a fixed number of steps. A level with K = 0 keeps a remainder of 0 that
+       is never used, and raises the empty-level event.
+     - hash unit bench ``degenerate``
+   * - Q4
+     - A plan frees its tag before its Y jump ends (every user-specific part dropped by a common
+       overflow). A later plan takes the tag, and the late remainders of the old Y mark the new
+       plan's entry valid.
+     - high
+     - A Y datapath takes its next request only once the remainders of the current one are
+       written.
+     - hash unit bench ``y_jumps`` and ``random``, ``drx_gap``, ``small_parts_burst``
+   * - Q5
+     - The Y request carries no N, and the bench gives a descriptor another N than the one its Y
+       was reduced with, so (95 mod 50) mod 40 is used where 95 mod 40 is needed.
+     - medium
+     - The store keeps the validated N of every CORESET and copies it to the active set at the
+       swap. The hash engine reads it at the Y request and asserts that every descriptor carries
+       the same N.
+     - ``commit_during_planning``, ``commit_refusals``, hash unit bench ``throughput_single``
+   * - Q6
+     - N = 1 with M above 0 at L = 2 to 16 gives four empty levels in one descriptor, and a
+       pipeline that takes one descriptor a cycle has no cycle for four pulses.
+     - low
+     - ``level_empty_valid`` pulses once for a descriptor with any empty level. The interface has
+       one event bit per scheduling cell.
+     - hash unit bench ``degenerate``
+   * - Q7
+     - One-candidate parts never reach the hash engine one a cycle in the block, because the
+       budget engine needs two or three row reads a part, and set ends on consecutive cycles had
+       never been run.
+     - low
+     - The throughput figures are stated as hash bench figures. A burst of one-candidate parts
+       released by a long Y jump is tested at the top level.
+     - ``small_parts_burst``
+   * - Q8
+     - Cell 0 schedules cell 1 and does not monitor set 3 in this slot, while cell 1 does. A kept
+       Mmax taken at the own carrier's part is never written, and cell 1 is hashed with a stale
+       value.
+     - high
+     - Mmax is worked out at the first part of the set on any carrier, with a per-set flag
+       cleared at every plan start.
+     - ``sched_own_absent``
+   * - Q9
+     - Cell 0 overflows at its first user-specific set, so its later parts are never fetched, and
+       the scheduled carriers' parts of those sets find no kept Mmax.
+     - high
+     - As Q8.
+     - ``sched_own_overflow_mmax``, ``sched_common_overflow``
+   * - Q10
+     - From unknown values, the live value table of a never-written word is unknown, so a write in
+       the same cycle as a read of that word goes to an unknown bank and spoils both banks.
+     - medium
+     - The live value table is reset with the unit. The memory wrapper takes the unit's reset.
+     - gate-level ``smoke_one_cell`` and ``reset_from_x`` (``make pnr``), RAM unit bench
+   * - Q11
+     - The live value table is looked up with the read address, which the tracker forms in the same
+       cycle, so the bank enables settle from a select that is not a flop.
+     - low
+     - No change. The lookup is one level of muxing on the address that the memory already needs,
+       and the power notes list it.
+     - ``make synth``
+   * - Q12
+     - Two banks double the macro count, and the router violations sat at the pins of the old
+       register file.
+     - low
+     - The banks use a one-port memory with twice the pin pitch, which routes with no violation.
+     - ``make pnr``
+   * - Q13
+     - The reset synchronizer's output can start low, so a testbench reset edge never reaches the
+       flops below it, and without the gate the node tables see random enables at the first edge.
+     - medium
+     - The top-level testbench starts in test mode, which takes the reset pin around the
+       synchronizer, and asserts reset before the first clock edge.
+     - ``active_mid_plan`` (seed 63)
+   * - Q14
+     - Splitting modules moves lines that mutant rows name, and a row whose text is no longer
+       found exactly once counts as gone.
+     - low
+     - Moved rows name their new file and line with the same text and fault.
+     - ``make mutants``

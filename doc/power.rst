@@ -738,6 +738,13 @@ in an idle unit even while its clock runs.
      - an id check or a prefetch (``cal_id_pool.sv:221``)
      - start-up clear, a check write-back, or the write-back of a full current word
 
+With the platform's memories, each of the last four is built from two banks of one-port macros
+and a live value table (``cal_ram_1r1w.sv``). The bank enables follow the table entry of the read
+address, and that address is formed in the same cycle by the caller (in the tracker, the stage A
+node address). We accept this select because the lookup is one level of muxing on an address the
+memory needs anyway, and because the enables are already qualified by the read and write enables
+above, so an idle memory does not toggle.
+
 Scope of this review
 --------------------
 

@@ -186,6 +186,9 @@ package cal_pkg;
     logic [2:0][SkipDurW-1:0]            skip_duration;
   } cell_cfg_t;
 
+  // N of every CORESET of a cell
+  typedef logic [NumCoresets-1:0][NCceW-1:0] n_cce_t;
+
   // Per-set summary of the active bank, kept in flops
   typedef struct packed {
     logic                 enable;

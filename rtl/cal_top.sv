@@ -97,6 +97,7 @@ module cal_top #(
   // Store outputs
   logic                                 init_done;
   cell_cfg_t [MaxCells-1:0]             cell_cfg;
+  n_cce_t [MaxCells-1:0]                coreset_n_cce;
   cell_cfg_t [MaxCells-1:0]             pending_cfg;
   set_sum_t [MaxCells-1:0][NumSets-1:0] set_sum;
   logic [MaxCells-1:0]                  cell_active;
@@ -293,6 +294,7 @@ module cal_top #(
       .swap_rsp              (swap_rsp),
       .cell_cfg              (cell_cfg),
       .pending_cfg           (pending_cfg),
+      .coreset_n_cce         (coreset_n_cce),
       .set_sum               (set_sum),
       .cell_active           (cell_active),
       .commit_pending        (commit_pending),
@@ -357,6 +359,7 @@ module cal_top #(
       .clk              (gated_clk[UnitHash]),
       .rst_n            (rst_n_sync),
       .cell_cfg         (cell_cfg),
+      .coreset_n_cce    (coreset_n_cce),
       .y_valid          (y_valid),
       .y_ready          (y_ready),
       .y_req            (y_req),

@@ -34,6 +34,7 @@ module tb_hash;
 
   // Design under test
   cell_cfg_t [MaxCells-1:0] cell_cfg;
+  n_cce_t    [MaxCells-1:0] coreset_n_cce;
   logic                     y_valid;
   logic                     y_ready;
   y_req_t                   y_req;
@@ -56,6 +57,7 @@ module tb_hash;
       .clk              (hash_clk),
       .rst_n            (rst_n),
       .cell_cfg         (cell_cfg),
+      .coreset_n_cce    (coreset_n_cce),
       .y_valid          (y_valid),
       .y_ready          (y_ready),
       .y_req            (y_req),
@@ -565,6 +567,7 @@ module tb_hash;
     c.numerology = 2'($urandom);
     cell_cfg[cell_index] = c;
     for (int unsigned p = 0; p < NumCoresets; p++) y_flag[cell_index][p] = 1'b0;
+    random_coresets(cell_index);
   endfunction
 
   // Stimulus helpers
@@ -616,6 +619,30 @@ module tb_hash;
     endcase
   endfunction
 
+  // N of each CORESET of a cell, as a commit sets it. The Y requests and the descriptors of a
+  // cell and CORESET use the same N, and it changes only where the cell settings may change.
+  function automatic void random_coresets(int unsigned cell_index, int unsigned lowest = 1);
+    for (int unsigned p = 0; p < NumCoresets; p++) begin
+      int unsigned n;
+      do n = random_n_cce(); while (n < lowest);
+      coreset_n_cce[cell_index][p] = NCceW'(n);
+    end
+  endfunction
+
+  // Three different N values, so that descriptors on different CORESETs of a cell differ in N
+  function automatic void distinct_coresets(int unsigned cell_index);
+    int unsigned n[NumCoresets];
+    for (int unsigned p = 0; p < NumCoresets; p++) begin
+      bit repeated;
+      do begin
+        n[p] = $urandom_range(256, 1);
+        repeated = 1'b0;
+        for (int unsigned q = 0; q < p; q++) repeated |= n[q] == n[p];
+      end while (repeated);
+      coreset_n_cce[cell_index][p] = NCceW'(n[p]);
+    end
+  endfunction
+
   function automatic desc_t random_desc(hash_plan plan, int unsigned set, bit common);
     desc_t d;
     logic [127:0] noise;
@@ -628,7 +655,7 @@ module tb_hash;
     d.common = common;
     d.coreset = CoresetW'($urandom % NumCoresets);
     d.occasion = OccW'($urandom);
-    d.n_cce = NCceW'(random_n_cce());
+    d.n_cce = coreset_n_cce[plan.cell_index][d.coreset];
     d.n_ci = common ? '0 : CellW'($urandom);
     for (int unsigned level = 0; level < NumLevels; level++) begin
       int unsigned m_value;
@@ -724,6 +751,8 @@ module tb_hash;
     cell_cfg[0].numerology = 2'd1;
     cell_frame[0] = 10'd17;
     cell_slot[0] = 7'd13;
+    coreset_n_cce[0] = {NCceW'(100), NCceW'(256), NCceW'(256)};
+    coreset_n_cce[1] = {NCceW'(16), NCceW'(2), NCceW'(48)};
     plan = new_plan(0);
 
     // Fewer CCE positions than candidates: M = 8, N = 16, L = 4
@@ -752,9 +781,12 @@ module tb_hash;
             fixed_desc(plan, 4, 1'b0, 1, 256, levels(3, 5, 2, 1, 1), levels(6, 8, 4, 2, 1), 5),
             fixed_desc(plan, 4, 1'b0, 2, 100, levels(6, 6, 6, 4, 2), levels(8, 8, 8, 8, 8), 7)};
     add_set(plan, one);
-    one = '{fixed_desc(plan, 5, 1'b0, 2, 16, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8), 3)};
+
+    // Small CORESETs of another cell
+    plan = new_plan(1);
+    one = '{fixed_desc(plan, 0, 1'b0, 2, 16, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8), 3)};
     add_set(plan, one);
-    one = '{fixed_desc(plan, 6, 1'b0, 1, 2, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8), 1)};
+    one = '{fixed_desc(plan, 1, 1'b0, 1, 2, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8), 1)};
     add_set(plan, one);
     run_plans(0);
     settle();
@@ -778,6 +810,7 @@ module tb_hash;
     cell_cfg[0].hash_a[1] = HashW'(39829);
     cell_cfg[0].hash_a[2] = HashW'(39839);
     cell_cfg[0].c_rnti = 16'h3A5C;
+    coreset_n_cce[0][1] = NCceW'(256);
 
     // One CORESET of one cell through a slot sequence, frames 5 and 6 and a wrap to 0
     for (int unsigned round = 0; round < 3; round++) begin
@@ -802,8 +835,8 @@ module tb_hash;
       first = plans.size();
       advance_time(cell_index);
       plan = new_plan(cell_index);
-      one = '{fixed_desc(plan, 0, 1'b0, round % 3, 200, levels(8, 8, 8, 8, 8),
-                         levels(8, 8, 8, 8, 8), 0)};
+      one = '{fixed_desc(plan, 0, 1'b0, round % 3, coreset_n_cce[cell_index][round % 3],
+                         levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8), 0)};
       add_set(plan, one);
       y_thread(first, reset_count);
       while (!y_idle) @(negedge clk);
@@ -821,8 +854,8 @@ module tb_hash;
       plan = new_plan(cell_index);
       for (int unsigned p = 0; p < NumCoresets; p++) begin
         if ($urandom % 2 == 0 && !(p == 2 && plan.descs.size() == 0)) continue;
-        one = '{fixed_desc(plan, p, 1'b0, p, 1 + $urandom % 256, levels(8, 4, 2, 1, 1),
-                           levels(8, 4, 2, 1, 1), $urandom % 8)};
+        one = '{fixed_desc(plan, p, 1'b0, p, coreset_n_cce[cell_index][p],
+                           levels(8, 4, 2, 1, 1), levels(8, 4, 2, 1, 1), $urandom % 8)};
         add_set(plan, one);
       end
       if (k % 40 == 39) begin
@@ -837,7 +870,8 @@ module tb_hash;
     settle();
 
     // A jump by zero or one slot from the stored Y takes at most one multiply, where a restart
-    // from the C-RNTI at slot 40 or later would take six or more
+    // from the C-RNTI at slot 40 or later would take six or more. The bound holds one multiply
+    // and the HashW cycles of the remainder reduction.
     for (int unsigned round = 0; round < 6; round++) begin
       cell_index = round % 3;
       cell_cfg[cell_index].numerology = 2'd3;
@@ -857,7 +891,7 @@ module tb_hash;
       sent = cycle;
       send_y(request, reset_count);
       while (!y_idle) @(negedge clk);
-      check(cycle - sent <= 50, $sformatf("Y jump by %0d slot took %0d cycles", round % 2,
+      check(cycle - sent <= 70, $sformatf("Y jump by %0d slot took %0d cycles", round % 2,
                                           cycle - sent));
       y_flag[cell_index][round % NumCoresets] = 1'b1;
     end
@@ -872,6 +906,7 @@ module tb_hash;
     cell_cfg[1].hash_d = HashW'(131071);
     cell_cfg[1].hash_a[2] = HashW'(131070);
     cell_cfg[1].c_rnti = 16'hBEEF;
+    coreset_n_cce[1][2] = NCceW'(256);
 
     // Right behind its request, with an older Y of the same tag still stored
     for (int unsigned round = 0; round < 8; round++) begin
@@ -893,6 +928,7 @@ module tb_hash;
     while (plans.size() % NumContexts != 2) void'(new_plan(0));
     for (int unsigned k = first; k < plans.size(); k++) plans[k].done = 1'b1;
     first = plans.size();
+    coreset_n_cce[1][2] = NCceW'(64);
     advance_time(1);
     plan = new_plan(1);
     one = '{fixed_desc(plan, 0, 1'b0, 2, 64, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8), 2)};
@@ -945,14 +981,16 @@ module tb_hash;
     ready_percent = 100;
     y_gap_percent = 0;
     desc_gap_percent = 0;
+    for (int unsigned c = 0; c < 2; c++)
+      coreset_n_cce[c] = {NCceW'(200), NCceW'(256), NCceW'(256)};
     for (int unsigned k = 0; k < 8; k++) begin
       advance_time(k % 2);
       plan = new_plan(k % 2);
       for (int unsigned s = 0; s < 3; s++) begin
-        one = '{fixed_desc(plan, s, s == 0, s, 256, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8),
-                           s),
-                fixed_desc(plan, s, s == 0, s, 200, levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8),
-                           s)};
+        one = '{fixed_desc(plan, s, s == 0, s, coreset_n_cce[k % 2][s], levels(8, 8, 8, 8, 8),
+                           levels(8, 8, 8, 8, 8), s),
+                fixed_desc(plan, s, s == 0, s, coreset_n_cce[k % 2][s], levels(8, 8, 8, 8, 8),
+                           levels(8, 8, 8, 8, 8), s)};
         add_set(plan, one);
       end
     end
@@ -1037,7 +1075,8 @@ module tb_hash;
           $sformatf("%s: %0d idle cycles inside the batches", what, rate_idle));
   endfunction
 
-  // Small descriptors, each with its own random N and Mmax, and some without items
+  // Small descriptors, each with its own Mmax and the N of its cell and CORESET, new every batch,
+  // and some without items
   task automatic test_throughput_small();
     hash_plan plan;
     desc_t set_descs[$];
@@ -1055,14 +1094,13 @@ module tb_hash;
       first = plans.size();
       for (int unsigned k = 0; k < NumContexts; k++) begin
         advance_time(k);
+        random_coresets(k, 4);
         plan = new_plan(k);
         for (int unsigned set = 0; set < 10; set++) begin
           set_descs.delete();
           parts = (set < 2) ? 1 : 1 + $urandom % 4;
           for (int unsigned part = 0; part < parts; part++) begin
             d = random_desc(plan, set, set < 2);
-            total = 4 + $urandom % 253;
-            d.n_cce = NCceW'(total);
             total = 0;
             for (int unsigned level = 0; level < NumLevels; level++) begin
               m[level] = ($urandom % 2 == 0) ? 0 : 1 + $urandom % 3;
@@ -1096,7 +1134,8 @@ module tb_hash;
   endtask
 
   // Descriptors of one candidate each, with their own N, Mmax, level, CORESET and n_CI, several
-  // per set so that set-end markers are a small share of the items
+  // per set so that set-end markers are a small share of the items. Consecutive descriptors of a
+  // plan take turns over the CORESETs of its cell, whose N values differ and change every batch.
   task automatic test_throughput_single();
     hash_plan plan;
     desc_t set_descs[$];
@@ -1105,6 +1144,8 @@ module tb_hash;
     int unsigned top;
     int unsigned parts;
     int unsigned first;
+    int unsigned cell_index;
+    int unsigned turn = 0;
     for (int unsigned c = 0; c < Cells; c++) random_cell(c);
     ready_percent = 100;
     y_gap_percent = 0;
@@ -1112,14 +1153,17 @@ module tb_hash;
     for (int unsigned batch = 0; batch < 10; batch++) begin
       first = plans.size();
       for (int unsigned k = 0; k < NumContexts; k++) begin
-        advance_time(k);
-        plan = new_plan(k);
+        cell_index = batch % 2 * NumContexts + k;
+        advance_time(cell_index);
+        distinct_coresets(cell_index);
+        plan = new_plan(cell_index);
         for (int unsigned set = 0; set < 10; set++) begin
           set_descs.delete();
           parts = $urandom_range(8, 2);
           for (int unsigned part = 0; part < parts; part++) begin
             d = random_desc(plan, set, set < 2);
-            d.n_cce = NCceW'($urandom_range(256, 1));
+            d.coreset = CoresetW'(turn++ % NumCoresets);
+            d.n_cce = coreset_n_cce[cell_index][d.coreset];
             top = 0;
             for (int unsigned l = 1; l < NumLevels; l++) if ((d.n_cce >> l) != 0) top = l;
             level = $urandom_range(top, 0);
@@ -1141,13 +1185,17 @@ module tb_hash;
   // candidates, two common sets first
   task automatic test_throughput_target1();
     int unsigned set_coreset[10] = '{0, 0, 0, 1, 1, 1, 2, 2, 0, 0};
-    int unsigned coreset_n_cce[NumCoresets] = '{136, 160, 192};
+    int unsigned set_coreset_n_cce[NumCoresets] = '{136, 160, 192};
     hash_plan plan;
     desc_t one[$];
     int unsigned first;
     int unsigned cell_index;
     int unsigned coreset;
-    for (int unsigned c = 0; c < Cells; c++) random_cell(c);
+    for (int unsigned c = 0; c < Cells; c++) begin
+      random_cell(c);
+      for (int unsigned p = 0; p < NumCoresets; p++)
+        coreset_n_cce[c][p] = NCceW'(set_coreset_n_cce[p]);
+    end
     ready_percent = 100;
     y_gap_percent = 0;
     desc_gap_percent = 0;
@@ -1159,7 +1207,7 @@ module tb_hash;
         plan = new_plan(cell_index);
         for (int unsigned set = 0; set < 10; set++) begin
           coreset = set_coreset[set];
-          one = '{fixed_desc(plan, set, set < 2, coreset, coreset_n_cce[coreset],
+          one = '{fixed_desc(plan, set, set < 2, coreset, set_coreset_n_cce[coreset],
                              levels(8, 8, 8, 8, 8), levels(8, 8, 8, 8, 8), 0)};
           one[0].carrier = CellW'(cell_index);
           add_set(plan, one);
@@ -1220,6 +1268,7 @@ module tb_hash;
     cand_ready = 1'b0;
     cycle = 0;
     for (int unsigned c = 0; c < MaxCells; c++) cell_cfg[c] = '0;
+    coreset_n_cce = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "directed";
     if ($value$plusargs("GATING=%d", gating_arg)) gating_on = (gating_arg != 0);
     watchdog_limit = 2_000_000;

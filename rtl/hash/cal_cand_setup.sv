@@ -1,10 +1,10 @@
 // Descriptor set-up: the constants of all five levels, one descriptor a cycle
 //
-// We capture the head of the queue with its Y once the Y is valid, and the next stage adds n_ci
-// to form the dividend. The dividend then passes one bit a stage through the five level lanes,
-// which reduce it mod K and divide K by Mmax. A stage moves on whenever a later one is free, so
-// gaps close up while the stream is busy. The port checks tell the port register which
-// descriptors have no items, and make the level-empty pulse.
+// We capture the head of the queue with the remainders Y mod K kept for its tag and CORESET once
+// they are valid. Each level lane adds n_ci, folds the sum below K with three conditional
+// subtractions and divides K by Mmax one bit of K a stage. A stage moves on whenever a later
+// one is free, so gaps close up while the stream is busy. The port checks tell the port register
+// which descriptors have no items, and make the level-empty pulse.
 module cal_cand_setup #(
     parameter type desc_t = cal_pkg::desc_t,
     parameter type cand_t = cal_pkg::cand_t
@@ -20,8 +20,12 @@ module cal_cand_setup #(
     input  logic                                                head_valid,
     output logic                                                head_pop,
     input  desc_t                                               head,
-    input  cal_hash_pkg::y_table_t                              y_value,
+    input  cal_hash_pkg::y_mod_table_t                          y_mod,
     input  cal_hash_pkg::y_flags_t                              y_value_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read by the checks only
+    input  cal_hash_pkg::y_n_cce_t                              y_n_cce,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                                setup_valid,
     input  logic                                                setup_ready,
     output cand_t                                               setup_cand,
@@ -73,17 +77,20 @@ module cal_cand_setup #(
   assign level_empty_cell  = empty_cell_q;
 
   // Head of the queue
-  logic [HashW-1:0] y;
-  logic             y_valid;
-  logic             y_ready;
+  y_mod_t             y;
+  logic               y_valid;
+  logic               y_ready;
+  logic   [NCceW-1:0] y_n;
 
   always_comb begin
     y = '0;
     y_valid = 1'b0;
+    y_n = '0;
     for (int coreset = 0; coreset < NumCoresets; coreset++) begin
       if (head.coreset == CoresetW'(coreset)) begin
-        y = y_value[head.tag][coreset];
+        y = y_mod[head.tag][coreset];
         y_valid = y_value_valid[head.tag][coreset];
+        y_n = y_n_cce[head.tag][coreset];
       end
     end
   end
@@ -140,9 +147,9 @@ module cal_cand_setup #(
 
   // Capture
   /* verilator lint_off UNUSEDSIGNAL */
-  desc_t             cap_q;  // the CORESET and cell are read only at the head and the port
+  desc_t  cap_q;  // the CORESET and cell are read only at the head and the port
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [HashW-1:0] cap_y_q;
+  y_mod_t cap_y_q;
 
   always_ff @(posedge clk) begin
     if (capture) begin
@@ -151,7 +158,7 @@ module cal_cand_setup #(
     end
   end
 
-  // Dividend and level shapes
+  // Level shapes
   setup_info_t prep_info;
 
   always_comb begin
@@ -170,44 +177,19 @@ module cal_cand_setup #(
     end
   end
 
-  setup_info_t [    Steps:0]              info_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Stage s keeps only the dividend bits below the ones already used, zero-extended here
-  logic        [    Steps:0][OffsetW-1:0] rest;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [  Steps-1:0]              offset_bit;
-  logic        [OffsetW-1:0]              offset_q;
+  setup_info_t [Steps:0] info_q;
 
   always_ff @(posedge clk) begin
     if (prep_load) begin
       info_q[0] <= prep_info;
-      offset_q  <= OffsetW'(cap_y_q) + OffsetW'(cap_q.n_ci);
     end
   end
 
-  assign rest[0] = offset_q;
-
   for (genvar s = 0; s < Steps; s++) begin : g_step
-    assign offset_bit[s] = rest[s][OffsetW-1-s];
-
     always_ff @(posedge clk) begin
       if (step_load[s]) begin
         info_q[s+1] <= info_q[s];
       end
-    end
-
-    if (s < Steps - 1) begin : g_rest
-      logic [OffsetW-2-s:0] rest_q;
-
-      always_ff @(posedge clk) begin
-        if (step_load[s]) begin
-          rest_q <= rest[s][OffsetW-2-s:0];
-        end
-      end
-
-      assign rest[s+1] = OffsetW'(rest_q);
-    end else begin : g_end
-      assign rest[s+1] = '0;
     end
   end
 
@@ -231,8 +213,10 @@ module cal_cand_setup #(
         .Level(level)
     ) u_lane (
         .clk        (clk),
+        .prep_load  (prep_load),
         .load       (step_load),
-        .offset_bit (offset_bit),
+        .kept_mod   (cap_y_q[level]),
+        .n_ci       (cap_q.n_ci),
         .n_cce      (stage_n_cce),
         .m_max      (lane_m_max),
         .last_m     (info_q[Steps].last_m[level]),
@@ -261,6 +245,10 @@ module cal_cand_setup #(
   // Y is never used while invalid
   assert property (@(posedge clk) disable iff (!rst_n) capture && !head.common |-> y_valid);
   assert property (@(posedge clk) disable iff (!rst_n) capture && head.common |-> head.n_ci == '0);
+
+  // The remainders were worked out with the descriptor's own N
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   capture && !head.common |-> head.n_cce == y_n);
   assert property (@(posedge clk) disable iff (!rst_n)
                    capture |-> head.n_cce != '0 && head.n_cce <= NCceW'(256));
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,9 +1,10 @@
 // Hash engine: Y per CORESET and one candidate start CCE a cycle
 //
-// The Y unit computes Y[tag][p] for each request of the calendar. Descriptors queue two deep,
-// and each one waits at the head until its Y is valid. The set-up pipeline works out the
-// constants of all five levels for one descriptor a cycle, and the stream then sends its
-// candidates in level and m order, followed by a set-end marker when the descriptor ends a set.
+// The Y unit computes Y for each request of the calendar and keeps Y mod floor(N/L) of the five
+// levels for its tag and CORESET. Descriptors queue two deep, and each one waits at the head until
+// those remainders are valid. The set-up pipeline works out the constants of all five levels for
+// one descriptor a cycle, and the stream then sends its candidates in level and m order, followed
+// by a set-end marker when the descriptor ends a set.
 module cal_hash #(
     parameter cal_pkg::cal_cfg_t Cfg = cal_pkg::CfgFlagship,
     parameter type desc_t = cal_pkg::desc_t,
@@ -12,6 +13,7 @@ module cal_hash #(
     input  logic                                       clk,
     input  logic                                       rst_n,
     input  cal_pkg::cell_cfg_t [cal_pkg::MaxCells-1:0] cell_cfg,
+    input  cal_pkg::n_cce_t    [cal_pkg::MaxCells-1:0] coreset_n_cce,
     input  logic                                       y_valid,
     output logic                                       y_ready,
     input  cal_pkg::y_req_t                            y_req,
@@ -57,8 +59,9 @@ module cal_hash #(
   assign desc_taken = desc_valid_taken && port_free;
 
   // Y unit
-  y_table_t y_value;
-  y_flags_t y_value_valid;
+  y_mod_table_t y_mod;
+  y_flags_t     y_value_valid;
+  y_n_cce_t     y_n_cce;
 
   cal_y_unit #(
       .Cfg(Cfg)
@@ -66,11 +69,13 @@ module cal_hash #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cell_cfg     (cell_cfg),
+      .coreset_n_cce(coreset_n_cce),
       .y_valid      (y_valid_taken),
       .y_ready      (y_ready_unit),
       .y_req        (y_req),
-      .y_value      (y_value),
+      .y_mod        (y_mod),
       .y_value_valid(y_value_valid),
+      .y_n_cce      (y_n_cce),
       .y_idle       (y_idle)
   );
 
@@ -142,8 +147,9 @@ module cal_hash #(
       .head_valid       (head_valid),
       .head_pop         (head_pop),
       .head             (head),
-      .y_value          (y_value),
+      .y_mod            (y_mod),
       .y_value_valid    (y_value_valid),
+      .y_n_cce          (y_n_cce),
       .setup_valid      (setup_valid),
       .setup_ready      (setup_ready),
       .setup_cand       (setup_cand),
@@ -181,8 +187,8 @@ module cal_hash #(
 
 `ifndef SYNTHESIS
   // Set-end markers owed to set_last descriptors taken in: the port register, the queue, the
-  // capture register and the set-up stages, the stream's descriptor, its two stages and its
-  // output queue
+  // capture register, the set-up stages, the stream's descriptor, its two stages and its output
+  // queue
   localparam int unsigned MaxOwed = 1 + DescDepth + 1 + SetupSteps + 1 + 1 + 2 + 4;
 
   logic [4:0] set_ends_owed_q;

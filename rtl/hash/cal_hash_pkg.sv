@@ -12,14 +12,19 @@ package cal_hash_pkg;
   localparam int unsigned CandW = NCceW + 2;
   localparam int unsigned SpanW = 8;
   localparam int unsigned SpanDiffW = SpanW + 1;
-  localparam int unsigned OffsetW = HashW + 1;
 
-  // Set-up pipeline: one register stage per dividend bit of Y + n_ci
-  localparam int unsigned SetupSteps = OffsetW;
+  // Set-up pipeline: one register stage per bit of K in the division by Mmax
+  localparam int unsigned SetupSteps = NCceW;
 
-  // Y of every plan tag and CORESET
-  typedef logic [NumContexts-1:0][NumCoresets-1:0][HashW-1:0] y_table_t;
+  // Y mod floor(N/L) of every level, below K <= 256. A level keeps only its own low bits.
+  localparam int unsigned ModW = NCceW - 1;
+
+  typedef logic [NumLevels-1:0][ModW-1:0] y_mod_t;
+
+  // Remainders of every plan tag and CORESET, and the N they were worked out with
+  typedef y_mod_t [NumContexts-1:0][NumCoresets-1:0] y_mod_table_t;
   typedef logic [NumContexts-1:0][NumCoresets-1:0] y_flags_t;
+  typedef logic [NumContexts-1:0][NumCoresets-1:0][NCceW-1:0] y_n_cce_t;
 
   // Descriptor fields carried along the set-up pipeline
   typedef struct packed {

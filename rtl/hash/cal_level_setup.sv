@@ -1,16 +1,18 @@
 // Per-level constants of the set-up pipeline: (Y + n_ci) mod K and the floor-term step
 //
-// Both reductions are restoring divisions with one dividend bit per pipeline stage. Each stage
-// has a single subtractor and registers the trial value, the difference and the borrow side by
-// side, and the next stage picks its partial remainder with that registered borrow (Omura's
-// conditional correction). The division of K by Mmax runs in the last NCceW - Level stages, so
-// both results leave the last stage together.
+// The kept Y mod K plus n_ci stays below 8K, so conditional subtractions of 4K, 2K and K bring
+// it below K. Each of them has a single subtractor and registers the trial value, the difference
+// and the borrow side by side, and the next stage picks with that registered borrow (Omura's
+// conditional correction). K is divided by Mmax in the last NCceW - Level stages, one bit of K
+// a stage, so both results leave the last stage together.
 module cal_level_setup #(
     parameter int unsigned Level = 0
 ) (
     input logic clk,
+    input logic prep_load,
     input logic [cal_hash_pkg::SetupSteps-1:0] load,
-    input logic [cal_hash_pkg::SetupSteps-1:0] offset_bit,
+    input logic [cal_hash_pkg::ModW-1:0] kept_mod,
+    input logic [cal_pkg::CellW-1:0] n_ci,
     input logic [cal_hash_pkg::SetupSteps:0][cal_pkg::NCceW-1:0] n_cce,
     input logic [cal_hash_pkg::SetupSteps:0][cal_pkg::MW-1:0] m_max,
     input logic [cal_pkg::MW-1:0] last_m,
@@ -25,33 +27,66 @@ module cal_level_setup #(
   localparam int unsigned RemW = KW - 1;
   localparam int unsigned QuotStart = Steps - KW;
   localparam int unsigned QuotRemW = MW - 1;
+  localparam int unsigned Folds = 3;
 
-  // (Y + n_ci) mod K
-  logic [Steps-1:0][RemW-1:0] sum_q;
-  logic [Steps-1:0][RemW-1:0] diff_q;
-  logic [Steps-1:0]           below_q;
+  // Kept remainder plus n_ci. Only the level's own low bits of the remainder are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ModW-1:0] kept;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  KW-1:0] start_q;
 
-  for (genvar s = 0; s < Steps; s++) begin : g_offset
-    logic [RemW-1:0] partial;
-    logic [  KW-1:0] trial;
-    logic [  KW-1:0] k;
-    logic [    KW:0] diff;
+  assign kept = kept_mod;
 
-    if (s == 0) begin : g_first
-      assign partial = '0;
+  always_ff @(posedge clk) begin
+    if (prep_load) begin
+      start_q <= KW'(kept[RemW-1:0]) + KW'(n_ci);
+    end
+  end
+
+  // Conditional subtractions of 4K, 2K and K
+  logic [Folds-1:0][KW-1:0] fold_sum_q;
+  logic [Folds-1:0][KW-1:0] fold_diff_q;
+  logic [Folds-1:0]         fold_below_q;
+
+  for (genvar f = 0; f < Folds; f++) begin : g_fold
+    logic [KW-1:0] partial;
+    logic [KW+2:0] subtrahend;
+    logic [KW+2:0] diff;
+
+    if (f == 0) begin : g_first
+      assign partial = start_q;
     end else begin : g_next
-      assign partial = below_q[s-1] ? sum_q[s-1] : diff_q[s-1];
+      assign partial = fold_below_q[f-1] ? fold_sum_q[f-1] : fold_diff_q[f-1];
     end
 
-    assign trial = {partial, offset_bit[s]};
-    assign k = KW'(n_cce[s] >> Level);
-    assign diff = {1'b0, trial} - {1'b0, k};
+    assign subtrahend = (KW + 3)'(n_cce[f] >> Level) << (Folds - 1 - f);
+    assign diff = (KW + 3)'(partial) - subtrahend;
+
+    always_ff @(posedge clk) begin
+      if (load[f]) begin
+        fold_sum_q[f]   <= partial;
+        fold_diff_q[f]  <= diff[KW-1:0];
+        fold_below_q[f] <= diff[KW+2];
+      end
+    end
+  end
+
+  // The folded sum rides along to the last stage
+  logic [Steps-1:Folds][RemW-1:0] offset_q;
+
+  for (genvar s = Folds; s < Steps; s++) begin : g_carry
+    logic [RemW-1:0] previous;
+
+    if (s == Folds) begin : g_pick
+      assign previous = fold_below_q[Folds-1] ? fold_sum_q[Folds-1][RemW-1:0]
+          : fold_diff_q[Folds-1][RemW-1:0];
+    end else begin : g_pass
+      assign previous = offset_q[s-1];
+    end
 
     always_ff @(posedge clk) begin
       if (load[s]) begin
-        sum_q[s]   <= trial[RemW-1:0];
-        diff_q[s]  <= diff[RemW-1:0];
-        below_q[s] <= diff[KW];
+        offset_q[s] <= previous;
       end
     end
   end
@@ -105,7 +140,7 @@ module cal_level_setup #(
   logic [   SpanW-1:0] span;
   logic [   NCceW-1:0] k;
 
-  assign offset_mod = below_q[Steps-1] ? sum_q[Steps-1] : diff_q[Steps-1];
+  assign offset_mod = offset_q[Steps-1];
   assign quot_remainder = quot_below_q[Steps-1] ? quot_sum_q[Steps-1] : quot_diff_q[Steps-1];
   assign remainder = (SpanW'(quot_remainder) << Level)
       | (n_cce[Steps][SpanW-1:0] & SpanW'((1 << Level) - 1));

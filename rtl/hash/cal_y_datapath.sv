@@ -4,32 +4,37 @@
 // stored Y and the slot distance when the store holds this frame and a slot no later than
 // the request, or the C-RNTI and slot + 1 otherwise. The multiplier raises A to the exponent
 // left to right, starting from A itself at the leading one. The last multiply scans the base
-// as its multiplier, so a C-RNTI above D needs no reduction first. The result goes to the tag
-// table and into the store.
+// as its multiplier, so a C-RNTI above D needs no reduction first. Y then goes into the store,
+// and a serial reduction works out Y mod floor(N/L) for the five levels, one bit of Y a cycle,
+// for the tag table.
 module cal_y_datapath #(
     parameter int unsigned NumCells = cal_pkg::MaxCells,
     parameter int unsigned Coreset  = 0
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the C-RNTI, D and this CORESET's A are read
-    input  cal_pkg::cell_cfg_t [cal_pkg::MaxCells-1:0] cell_cfg,
+    input  cal_pkg::cell_cfg_t   [cal_pkg::MaxCells-1:0] cell_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                       req_valid,
-    output logic                                       req_ready,
-    input  cal_pkg::y_req_t                            req,
-    output logic                                       write_valid,
-    output logic               [    cal_pkg::TagW-1:0] write_tag,
-    output logic               [   cal_pkg::HashW-1:0] write_value,
-    output logic                                       write_set_valid,
-    output logic                                       idle
+    input  cal_pkg::n_cce_t      [cal_pkg::MaxCells-1:0] coreset_n_cce,
+    input  logic                                         req_valid,
+    output logic                                         req_ready,
+    input  cal_pkg::y_req_t                              req,
+    output logic                                         write_valid,
+    output logic                 [    cal_pkg::TagW-1:0] write_tag,
+    output logic                 [   cal_pkg::HashW-1:0] write_value,
+    output cal_hash_pkg::y_mod_t                         write_mod,
+    output logic                 [   cal_pkg::NCceW-1:0] write_n_cce,
+    output logic                                         write_set_valid,
+    output logic                                         idle
 );
 
   import cal_pkg::*;
   import cal_hash_pkg::*;
 
   localparam int unsigned LeadW = $clog2(ExpW);
+  localparam int unsigned CountW = $clog2(HashW);
 
   typedef enum logic [2:0] {
     YIdle,
@@ -37,6 +42,7 @@ module cal_y_datapath #(
     YLead,
     YStart,
     YRun,
+    YReduce,
     YWrite
   } y_state_e;
 
@@ -68,6 +74,7 @@ module cal_y_datapath #(
   logic     [   HashW-1:0]             c_rnti_q;
   logic     [   HashW-1:0]             a_q;
   logic     [   HashW-1:0]             d_q;
+  logic     [   NCceW-1:0]             n_cce_q;
   logic     [   HashW-1:0]             stored_y_q;
   logic     [  FrameW-1:0]             stored_frame_q;
   logic     [   SlotW-1:0]             stored_slot_q;
@@ -144,6 +151,7 @@ module cal_y_datapath #(
       c_rnti_q       <= HashW'(cell_cfg[held_req_q.cell_index].c_rnti);
       a_q            <= cell_cfg[held_req_q.cell_index].hash_a[Coreset];
       d_q            <= cell_cfg[held_req_q.cell_index].hash_d;
+      n_cce_q        <= coreset_n_cce[held_req_q.cell_index][Coreset];
       stored_y_q     <= entry_y;
       stored_frame_q <= entry_frame;
       stored_slot_q  <= entry_slot;
@@ -239,6 +247,58 @@ module cal_y_datapath #(
       .product     (product)
   );
 
+  // Y mod floor(N/L), MSB of Y first. Each level has one subtractor, and its registered borrow
+  // picks the partial remainder for the next bit. Y rotates through its register, so it is
+  // back in place for the write.
+  logic              reduce_load;
+  logic [ HashW-1:0] reduce_y_q;
+  logic [CountW-1:0] reduce_count_q;
+
+  assign reduce_load = (state_q == YStart && zero_q)
+      || (state_q == YRun && !mult_busy && final_launched_q);
+
+  always_ff @(posedge clk) begin
+    if (reduce_load) begin
+      reduce_y_q     <= zero_q ? base : product;
+      reduce_count_q <= CountW'(HashW - 1);
+    end else if (state_q == YReduce) begin
+      reduce_y_q     <= {reduce_y_q[HashW-2:0], reduce_y_q[HashW-1]};
+      reduce_count_q <= reduce_count_q - 1'b1;
+    end
+  end
+
+  for (genvar level = 0; level < NumLevels; level++) begin : g_reduce
+    localparam int unsigned KW = NCceW - level;
+    localparam int unsigned RemW = KW - 1;
+
+    logic [  KW-1:0] k;
+    logic [RemW-1:0] sum_q;
+    logic [RemW-1:0] diff_q;
+    logic            below_q;
+    logic [RemW-1:0] partial;
+    logic [  KW-1:0] trial;
+    logic [    KW:0] diff;
+
+    assign k = KW'(n_cce_q >> level);
+    assign partial = below_q ? sum_q : diff_q;
+    assign trial = {partial, reduce_y_q[HashW-1]};
+    assign diff = {1'b0, trial} - {1'b0, k};
+
+    always_ff @(posedge clk) begin
+      if (reduce_load) begin
+        sum_q   <= '0;
+        below_q <= 1'b1;
+      end else if (state_q == YReduce) begin
+        sum_q   <= trial[RemW-1:0];
+        diff_q  <= diff[RemW-1:0];
+        below_q <= diff[KW];
+      end
+    end
+
+    // A level without positions keeps 0
+    assign write_mod[level] = (k == '0) ? '0 : ModW'(partial);
+  end
+
   // Sequence state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,9 +312,14 @@ module cal_y_datapath #(
         end
         YExponent: state_q <= YLead;
         YLead: state_q <= YStart;
-        YStart: state_q <= zero_q ? YWrite : YRun;
+        YStart: state_q <= zero_q ? YReduce : YRun;
         YRun: begin
           if (!mult_busy && final_launched_q) begin
+            state_q <= YReduce;
+          end
+        end
+        YReduce: begin
+          if (reduce_count_q == '0) begin
             state_q <= YWrite;
           end
         end
@@ -267,7 +332,8 @@ module cal_y_datapath #(
   // Result. A newer request of the same tag already waiting keeps the tag's Y invalid.
   assign write_valid = (state_q == YWrite);
   assign write_tag = tag_q;
-  assign write_value = product;
+  assign write_value = reduce_y_q;
+  assign write_n_cce = n_cce_q;
   assign write_set_valid = !(held_q && held_req_q.tag == tag_q);
 
   for (genvar index = 0; index < NumCells; index++) begin : g_store
@@ -285,7 +351,7 @@ module cal_y_datapath #(
 
     always_ff @(posedge clk) begin
       if (hit) begin
-        store_y_q[index]     <= product;
+        store_y_q[index]     <= reduce_y_q;
         store_frame_q[index] <= frame_q;
         store_slot_q[index]  <= slot_q;
       end
@@ -309,7 +375,13 @@ module cal_y_datapath #(
                    state_q == YStart |-> exponent <= ExpW'(MaxSlotsPerFrame));
   assert property (@(posedge clk) disable iff (!rst_n)
                    state_q == YStart |-> d_q >= HashW'(2) && a_q < d_q);
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> product < d_q);
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> reduce_y_q < d_q);
+  for (genvar level = 0; level < NumLevels; level++) begin : g_mod_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     write_valid && (n_cce_q >> level) != '0
+                     |-> NCceW'(write_mod[level]) < (n_cce_q >> level)
+                     && 32'(write_mod[level]) == 32'(reduce_y_q) % 32'(n_cce_q >> level));
+  end
 
   // Test plan cover point: a restart in a later frame, or a jump over more than half a frame
   logic [ExpW-1:0] half_frame;

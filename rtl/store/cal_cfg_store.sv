@@ -41,6 +41,7 @@ module cal_cfg_store #(
     output cal_pkg::swap_rsp_t                                               swap_rsp,
     output cal_pkg::cell_cfg_t [cal_pkg::MaxCells-1:0]                       cell_cfg,
     output cal_pkg::cell_cfg_t [cal_pkg::MaxCells-1:0]                       pending_cfg,
+    output cal_pkg::n_cce_t    [cal_pkg::MaxCells-1:0]                       coreset_n_cce,
     output cal_pkg::set_sum_t  [cal_pkg::MaxCells-1:0][cal_pkg::NumSets-1:0] set_sum,
     output logic               [cal_pkg::MaxCells-1:0]                       cell_active,
     output logic               [cal_pkg::MaxCells-1:0]                       commit_pending,
@@ -68,6 +69,7 @@ module cal_cfg_store #(
   cell_cfg_t [MaxCells-1:0] shadow_cfg;
   logic      [MaxCells-1:0] shadow_numerology_high;
   logic      [MaxCells-1:0] active_bank;
+  n_cce_t    [MaxCells-1:0] pending_n_cce;
   row_rsp_t                 row_data;
 
   // The shadow is frozen while a commit is pending, so the feedback unit can take its settings
@@ -254,7 +256,8 @@ module cal_cfg_store #(
       .list_busy             (list_busy),
       .busy                  (validate_busy),
       .done_valid            (validate_done),
-      .done_reason           (validate_reason)
+      .done_reason           (validate_reason),
+      .pending_n_cce         (pending_n_cce)
   );
 
   cal_store_swap #(
@@ -271,7 +274,9 @@ module cal_cfg_store #(
       .swap_rsp       (swap_rsp),
       .commit_pending (commit_pending),
       .shadow_cfg     (shadow_cfg),
+      .pending_n_cce  (pending_n_cce),
       .cell_cfg       (cell_cfg),
+      .coreset_n_cce  (coreset_n_cce),
       .set_sum        (set_sum),
       .active_bank    (active_bank),
       .busy           (swap_busy),

@@ -19,7 +19,12 @@ module cal_store_swap #(
     output cal_pkg::swap_rsp_t                                               swap_rsp,
     input  logic               [cal_pkg::MaxCells-1:0]                       commit_pending,
     input  cal_pkg::cell_cfg_t [cal_pkg::MaxCells-1:0]                       shadow_cfg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the cells of the build are read
+    input  cal_pkg::n_cce_t    [cal_pkg::MaxCells-1:0]                       pending_n_cce,
+    /* verilator lint_on UNUSEDSIGNAL */
     output cal_pkg::cell_cfg_t [cal_pkg::MaxCells-1:0]                       cell_cfg,
+    output cal_pkg::n_cce_t    [cal_pkg::MaxCells-1:0]                       coreset_n_cce,
     output cal_pkg::set_sum_t  [cal_pkg::MaxCells-1:0][cal_pkg::NumSets-1:0] set_sum,
     output logic               [cal_pkg::MaxCells-1:0]                       active_bank,
     output logic                                                             busy,
@@ -319,20 +324,23 @@ module cal_store_swap #(
     if (c < Cfg.NumCells) begin : g_cell
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cell_cfg[c]    <= '0;
-          set_sum[c]     <= '0;
-          active_bank[c] <= 1'b0;
+          cell_cfg[c]      <= '0;
+          set_sum[c]       <= '0;
+          active_bank[c]   <= 1'b0;
+          coreset_n_cce[c] <= '0;
         end else if (decide_ok && (cell_q == CellW'(c))) begin
           cell_cfg[c]            <= shadow_cfg[c];
           cell_cfg[c].configured <= 1'b1;
           set_sum[c]             <= new_sum;
           active_bank[c]         <= !active_bank[c];
+          coreset_n_cce[c]       <= pending_n_cce[c];
         end
       end
     end else begin : g_absent
       assign cell_cfg[c] = '0;
       assign set_sum[c] = '0;
       assign active_bank[c] = 1'b0;
+      assign coreset_n_cce[c] = '0;
     end
   end
 

@@ -26,7 +26,8 @@ module cal_store_validate (
     input  logic                                       list_busy,
     output logic                                       busy,
     output logic                                       done_valid,
-    output cal_pkg::refuse_e                           done_reason
+    output cal_pkg::refuse_e                           done_reason,
+    output cal_pkg::n_cce_t    [cal_pkg::MaxCells-1:0] pending_n_cce
 );
 
   import cal_pkg::*;
@@ -154,6 +155,16 @@ module cal_store_validate (
     end
     if (take_rsp) begin
       stage_index <= CoresetW'(rsp_row);
+    end
+  end
+
+  // N of each CORESET, kept until the cell's swap. A disabled CORESET keeps 0, so no Y is
+  // ever reduced by an N that was not checked.
+  always_ff @(posedge clk) begin
+    for (int coreset = 0; coreset < NumCoresets; coreset++) begin
+      if (stage_valid && !stage_is_set && stage_index == CoresetW'(coreset)) begin
+        pending_n_cce[cell_q][coreset] <= coreset_enable_q ? coreset_n_cce_q : '0;
+      end
     end
   end
 

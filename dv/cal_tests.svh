@@ -189,7 +189,18 @@ task automatic end_test();
   repeat (32) @(posedge clk);
   model.drain_check();
   fw_read_all();
-  check(irq == model.irq_expected(), $sformatf("irq pin %0d", irq));
+  // A cause cleared while a plan that sets it was running may or may not be set again, so the
+  // model cannot always say. The pin is then checked against the status and enable registers.
+  if (model.irq_known()) begin
+    check(irq == model.irq_expected(), $sformatf("irq pin %0d", irq));
+  end else begin
+    bit [31:0] status;
+    bit [31:0] enable;
+    rd(RegIrqStatus, status);
+    rd(RegIrqEnable, enable);
+    check(irq == |(status[4:0] & enable[4:0]),
+          $sformatf("irq pin %0d, IRQ_STATUS 0x%02h, IRQ_ENABLE 0x%02h", irq, status, enable));
+  end
   check(idle_output_errors == 0,
         $sformatf("%0d cycles with a transfer offered in reset or start-up", idle_output_errors));
   check(stream_rule_errors == 0,

@@ -272,6 +272,7 @@ module cal_y_datapath #(
     localparam int unsigned RemW = KW - 1;
 
     logic [  KW-1:0] k;
+    logic            no_positions_q;
     logic [RemW-1:0] sum_q;
     logic [RemW-1:0] diff_q;
     logic            below_q;
@@ -285,6 +286,12 @@ module cal_y_datapath #(
     assign diff = {1'b0, trial} - {1'b0, k};
 
     always_ff @(posedge clk) begin
+      if (state_q == YExponent) begin
+        no_positions_q <= k == '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
       if (reduce_load) begin
         sum_q   <= '0;
         below_q <= 1'b1;
@@ -296,7 +303,7 @@ module cal_y_datapath #(
     end
 
     // A level without positions keeps 0
-    assign write_mod[level] = (k == '0) ? '0 : ModW'(partial);
+    assign write_mod[level] = no_positions_q ? '0 : ModW'(partial);
   end
 
   // Sequence state

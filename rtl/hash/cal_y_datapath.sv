@@ -286,15 +286,10 @@ module cal_y_datapath #(
     assign diff = {1'b0, trial} - {1'b0, k};
 
     always_ff @(posedge clk) begin
-      if (state_q == YExponent) begin
-        no_positions_q <= k == '0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
       if (reduce_load) begin
-        sum_q   <= '0;
-        below_q <= 1'b1;
+        no_positions_q <= k == '0;
+        sum_q          <= '0;
+        below_q        <= 1'b1;
       end else if (state_q == YReduce) begin
         sum_q   <= trial[RemW-1:0];
         diff_q  <= diff[RemW-1:0];

@@ -91,9 +91,13 @@ Configuration store
 * Two row read ports (calendar, budget). A request returns the active-bank row exactly
   ``RowReadLatency`` (2) cycles after its handshake, and clients always take the response. Priority
   on the RAM: calendar, budget, then the store's own work (clear, validation, copy, APB).
-* ``cell_cfg``, ``set_sum``, ``cell_active``, ``commit_pending``, ``epoch`` and ``deadline`` are
-  flops. ``cell_cfg`` and ``set_sum`` change only at a swap. ``pending_cfg`` shows the shadow's
-  settings to the feedback unit, which reads them only while a commit is pending.
+* ``cell_cfg``, ``set_sum``, ``coreset_n_cce``, ``cell_active``, ``commit_pending``, ``epoch`` and
+  ``deadline`` are flops. ``cell_cfg``, ``set_sum`` and ``coreset_n_cce`` change only at a swap.
+  ``pending_cfg`` shows the shadow's settings to the feedback unit, which reads them only while a
+  commit is pending.
+* ``coreset_n_cce`` holds N of every CORESET of every cell for the hash engine's Y unit. The
+  validation keeps the N of each CORESET row it reads (0 for a disabled CORESET) with the commit's
+  other pending values, and the swap copies them to the active array.
 * Swap: ``swap_req`` names a cell with a pending commit. The store runs the cross-cell checks, flips
   the bank and loads the active settings and summaries, or refuses. It answers with one
   ``swap_rsp_valid`` pulse, then copies the new active bank into the shadow in the background.
@@ -126,21 +130,28 @@ Hash engine
   restart, a new frame or an earlier slot restarts from the C-RNTI with exponent slot + 1.
   Square-and-multiply over at most 11 modular multiplies, each an interleaved shift-and-add with one
   compare-subtract a cycle. The leading-one position and the zero flag of the exponent are
-  registered a cycle before the first multiply. The result is written to ``Y[tag][coreset]``. A
-  request clears that entry's valid flag at its handshake.
+  registered a cycle before the first multiply. The datapath reads N of the request's cell and
+  CORESET from the active settings when it takes the request. Once Y is known, it works out
+  Y mod floor(N/L) for the five levels side by side, a restoring reduction that takes one bit of Y
+  a cycle (17 cycles). A level with floor(N/L) = 0 stores 0. The five remainders are written to the
+  tag table entry ``[tag][coreset]`` and the entry turns valid in the same write. The datapath
+  takes its next request only after that write, so a late result can never mark a newer request's
+  entry valid. A request clears its entry's valid flag at its handshake.
 * Port: a descriptor is taken into a port register. One without items, that is without
   ``set_last`` and without a level of M > 0 and floor(N/L) > 0, is dropped there and costs the
   stream no cycle. The others queue two deep. ``level_empty_valid`` pulses in the cycle after the
   handshake for every descriptor with a level of floor(N/L) = 0 and M > 0, once per descriptor,
   with its ``cell_index``.
-* Set-up: the head moves into a capture register once it is common or its ``Y[tag][coreset]``
-  is valid. The next stage adds n_CI to Y (both 0 for a common set) to form the 18-bit dividend.
-  Then come 18 division stages, one per dividend bit. In each of them, each of the five level
-  lanes takes one restoring step of (Y + n_CI) mod K, with K = floor(N/L). A step has a single
-  subtractor and registers the trial value, the difference and the borrow, and the next stage
-  picks its partial remainder with that registered borrow (Omura's correction). The last
-  9 − log2(L) stages of a lane also divide K by Mmax in the same way, one bit of K a stage, for
-  floor(K/Mmax) and K mod Mmax. The descriptor's fields travel along with the stages.
+* Set-up: the head moves into a capture register once it is common or its tag table entry is
+  valid, and takes the five kept remainders with it (0 for a common set). In the next stage each
+  of the five level lanes adds n_CI (0 to 7) to its remainder r. With K = floor(N/L) and r < K the
+  sum stays below 8K, so three conditional subtractions of 4K, 2K and K, one a stage, bring it to
+  (Y + n_CI) mod K. A subtraction stage has a single subtractor and registers the trial value, the
+  difference and the borrow, and the next stage picks with that registered borrow (Omura's
+  correction). For example, with N = 6 at L = 2 (K = 3), Y mod 3 = 2 and n_CI = 7, the sum 9 is
+  below 12, becomes 3 after the 2K step and 0 after the K step. The last 9 − log2(L) stages of a
+  lane divide K by Mmax in the same way, one bit of K a stage, for floor(K/Mmax) and K mod Mmax.
+  The descriptor's fields travel along with the stages.
 * Stream: one item a cycle, a candidate or a set-end marker, in level and m order. Every reduction
   is a chain of compare-subtract stages with one stage per pipeline register, every adder takes its
   operands from flops and every select comes from a flop. The stream takes the next set-up result
@@ -148,19 +159,21 @@ Hash engine
 * After the last candidate of a descriptor with ``set_last``, one ``cand_t`` with ``set_end`` = 1 is
   sent.
 
-The set-up pipeline is 20 stages deep (capture, dividend and 18 division stages) and takes a new
-descriptor every cycle. A stage takes the descriptor of the stage before it whenever a later stage
+The set-up pipeline is 11 stages deep (capture, the n_CI addition and nine division stages of
+K) and takes a new descriptor every cycle. The three subtraction stages run beside the division
+of K. A stage takes the descriptor of the stage before it whenever a later stage
 is empty or the stream takes the last one, so gaps left by parts without items or by a late Y
 close up while the stream is busy. A stage loads only when the one before it holds a descriptor,
 so the subtractors of empty stages see no new operands. With the port register, the queue, the
-stream's descriptor register, its two stages and its output queue, 25 registers lie between the
-descriptor port and the candidate port. A descriptor's first candidate is therefore presented 25
-cycles after its handshake when the engine is otherwise empty and its Y is valid.
+stream's descriptor register, its two stages and its output queue, 16 registers lie between the
+descriptor port and the candidate port. A descriptor's first candidate is therefore presented 16
+cycles after its handshake when the engine is otherwise empty and its remainders are valid.
 
-Nothing that depends on N or Mmax is kept from one descriptor to the next, because the Y request
-carries no N. A table commit that changes a CORESET's N, and a Y that is reused or jumped over a
-long DRX gap, therefore need no care in the set-up. The cost is the (Y + n_CI) mod K lanes, which
-reduce the full dividend for every descriptor.
+The remainders depend on the CORESET alone, so they are worked out once per Y request and never
+per descriptor. A descriptor's N must be the N its remainders were worked out with. This holds
+because the store swaps a cell's settings only while no plan runs and the Y unit is idle, and an
+assertion at the capture register checks it. Mmax is a set's own value, so K / Mmax stays in the
+set-up.
 
 The unit bench measures the stream with ``cand_ready`` held high. It sends the Y requests of a
 batch of four plans first, waits until the Y unit is idle and then sends the descriptors back to
@@ -174,13 +187,14 @@ set-end markers.
    * - Stream, ``cand_ready`` held high
      - Measured
      - Measured by
-   * - Small descriptors, each with a new N and Mmax, 1 to 15 candidates, one part in eight
-       preceded by a part without items
-     - 0.917 candidates a cycle (4,316 candidates and 390 set-end markers in 4,706 cycles), no
+   * - Small descriptors, each with its own Mmax and the N of its cell and CORESET, new every
+       batch, 1 to 15 candidates, one part in eight preceded by a part without items
+     - 0.916 candidates a cycle (4,256 candidates and 390 set-end markers in 4,646 cycles), no
        idle cycle
      - ``make test`` (hash unit bench, ``throughput_small``, seed 1)
-   * - Descriptors of one candidate each, with their own N, Mmax, level, CORESET and n_CI
-     - 0.835 candidates a cycle (1,977 candidates and 390 set-end markers in 2,367 cycles), no
+   * - Descriptors of one candidate each, with their own Mmax, level and n_CI, taking turns over
+       the three CORESETs of their cell, whose N values differ and change every batch
+     - 0.838 candidates a cycle (2,023 candidates and 390 set-end markers in 2,413 cycles), no
        idle cycle
      - ``make test`` (hash unit bench, ``throughput_single``, seed 1)
    * - Target 1 mix: eight cells, ten sets on three CORESETs, five levels of eight candidates
@@ -468,7 +482,11 @@ Storage
      - 8 × 256 bits
      - flops
    * - Y store
-     - 24 × 34 bits plus 12 × 17 bits per tag table
+     - 24 × 34 bits (Y, frame and slot per cell and CORESET), plus 12 × 30 bits (five remainders
+       per tag and CORESET)
+     - flops
+   * - CORESET N, pending and active
+     - 2 × 24 × 9 bits
      - flops
 
 Every RAM sits behind a wrapper (``cal_ram_1p`` or ``cal_ram_1r1w``) that is a plain flop array in

@@ -33,15 +33,10 @@ Performance and implementation
 
    * - Issue
      - Reason
-   * - A Y jump after a long gap takes up to about 350 cycles per CORESET, not the 210 of the
+   * - A Y jump after a long gap takes up to about 370 cycles per CORESET, not the 210 of the
        plan.
-     - Each modular multiply takes 18 cycles plus one per set multiplier bit. Target 1 still
-       holds with this (``target1`` variant (c)).
-   * - The set-up reduces the full Y + n_CI mod floor(N/L) for every descriptor.
-     - The Y request carries no N, so Y mod floor(N/L) cannot be worked out when Y is produced and
-       kept beside it. The set-up takes any N on every descriptor instead. The five lanes of
-       18 division stages and the descriptor fields that travel with them take the hash engine
-       of the flagship from 3,804 to 6,022 flops (``make synth``, ``units.txt``).
+     - Each modular multiply takes 18 cycles plus one per set multiplier bit, and the remainders
+       of the five levels take 17 more. Target 1 still holds with this (``target1`` variant (c)).
    * - The tracker's decision compares take a popcount of stage C flops, not flops directly.
      - Stage C adds the popcounts of its own operation and of the one in stage D and compares both
        against the room flops. The operands are registered one adder level earlier.

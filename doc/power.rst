@@ -291,7 +291,7 @@ flagship build.
      - Yes
    * - Hash
      - Y slot distance ×3
-     - ``cal_y_datapath.sv:155``
+     - ``cal_y_datapath.sv:163``
      - 8
      - request and store registers loaded at the take
      - yes
@@ -299,7 +299,7 @@ flagship build.
      - Yes
    * - Hash
      - Y frame compare ×3
-     - ``cal_y_datapath.sv:159``
+     - ``cal_y_datapath.sv:167``
      - 10
      - same
      - yes
@@ -307,7 +307,7 @@ flagship build.
      - Yes
    * - Hash
      - Y restart exponent, slot plus 1 ×3
-     - ``cal_y_datapath.sv:162``
+     - ``cal_y_datapath.sv:170``
      - 8
      - ``slot_q``
      - yes
@@ -315,7 +315,7 @@ flagship build.
      - Yes
    * - Hash
      - Y exponent leading one and zero test ×3
-     - ``cal_y_datapath.sv:172``, ``:183``
+     - ``cal_y_datapath.sv:180``, ``:191``
      - 8
      - exponent candidates, picked by ``use_store_q``
      - yes, once a request
@@ -323,11 +323,28 @@ flagship build.
      - Yes
    * - Hash
      - Y exponent normalize shift ×3
-     - ``cal_y_datapath.sv:201``
+     - ``cal_y_datapath.sv:209``
      - 8
      - exponent candidates, picked by ``use_store_q``
      - yes, once a request
      - yes, the amount is ``lead_q``
+     - Yes
+   * - Hash
+     - Y remainder step, trial minus K ×15 (five levels of three datapaths)
+     - ``cal_y_datapath.sv:286``
+     - 10 to 6
+     - the partial remainder (picked by its registered borrow), a bit of ``reduce_y_q`` and
+       ``n_cce_q``
+     - yes, the registers change only at the take and in ``YReduce``
+     - yes (registered borrow)
+     - Yes
+   * - Hash
+     - Y level without positions, floor(N/L) = 0 ×15
+     - ``cal_y_datapath.sv:290``
+     - 9 to 5
+     - ``n_cce_q``, loaded at the take
+     - yes, once a request
+     - yes, the result goes only into ``no_positions_q`` as the reduction starts
      - Yes
    * - Hash
      - Multiplier correction adder ×3
@@ -347,41 +364,41 @@ flagship build.
      - Yes
    * - Hash
      - Port check, floor(N/L) above zero ×5
-     - ``cal_cand_setup.sv:51``
+     - ``cal_cand_setup.sv:55``
      - 9
      - the ``desc`` port, driven from the budget engine's descriptor register
      - yes, the port changes once a descriptor
      - yes, the results go only into the port register and the level-empty flop
      - Yes
    * - Hash
-     - Set-up offset, Y plus n_CI
-     - ``cal_cand_setup.sv:184``
-     - 18
-     - capture register, whose Y is read from the Y table by the queue head and is 0 for a common
-       set
+     - Set-up start, kept remainder plus n_CI ×5
+     - ``cal_level_setup.sv:42``
+     - 9 to 5
+     - capture register, whose remainders are read from the tag table by the queue head and are 0
+       for a common set
      - yes, loads only when the capture register holds a descriptor
      - yes
      - Yes
    * - Hash
-     - Offset division step, trial minus K ×90 (18 stages of five lanes)
-     - ``cal_level_setup.sv:48``
-     - 10 to 6
-     - the stage's trial value and difference (picked by its registered borrow), a dividend bit and
-       N, all registers of the stage before
+     - Offset fold, trial minus 4K, 2K or K ×15 (three stages of five lanes)
+     - ``cal_level_setup.sv:63``
+     - 12 to 8
+     - the stage's trial value and difference (picked by its registered borrow) and N, all
+       registers of the stage before
      - yes, a stage loads only when the one before it holds a descriptor
      - yes (registered borrow)
      - Yes
    * - Hash
      - Level offset mod K minus K ×5
-     - ``cal_level_setup.sv:116``
+     - ``cal_level_setup.sv:151``
      - 11
-     - last-stage registers, the remainder picked by its registered borrow
+     - last-stage registers, the folded remainder in its own register
      - yes, the last stage holds until the stream takes it
      - yes
      - Yes
    * - Hash
      - Level minus K ×5
-     - ``cal_level_setup.sv:117``
+     - ``cal_level_setup.sv:152``
      - 11
      - last-stage N register
      - yes, same
@@ -389,7 +406,7 @@ flagship build.
      - Yes
    * - Hash
      - Level remainder minus span ×5
-     - ``cal_level_setup.sv:120``
+     - ``cal_level_setup.sv:155``
      - 9
      - last-stage registers, K mod Mmax picked by its registered borrow, Mmax
      - yes, same
@@ -690,8 +707,8 @@ more in the RTL takes a flop, a state decode or a flop pointer as its select.
      - yes, because the plan's tag and streams must be taken in the cycle its end entry leaves the
        issue stage. The entries are still otherwise.
    * - Hash
-     - Set-up stage loads (about 160 bits a stage, 20 stages)
-     - ``cal_cand_setup.sv:111``
+     - Set-up stage loads (about 150 bits a stage, 11 stages)
+     - ``cal_cand_setup.sv:118``
      - each stage's enable is the stream's ``setup_ready`` (a state decode with the narrow credit
        compare) or a free stage among its own and the later ones, one AND reduction of the valid
        flops per stage

@@ -102,6 +102,17 @@ Verification
        the depths and the rest of what is left out.
    * - The carrier-local view is checked only through the carrier totals.
      - Neither the unit testbench nor the proof compares it bit by bit.
+   * - In the hash unit bench, common descriptors and parts without items do not always carry the
+       N of their cell and CORESET.
+     - The directed test gives the common sets of one CORESET several N values, and
+       ``throughput_small`` gives some parts without items an N of 4 to 7. Neither reaches the kept
+       remainders, because a common set uses none and a part without items is dropped at the port.
+       The assertion that a descriptor's N is the N of its remainders covers user-specific
+       descriptors only.
+   * - The closing irq check of the top-level tests falls back to the status registers.
+     - When a common overflow was cleared while an overflowing plan ran, the model cannot say
+       whether the cause is set again. The pin is then compared with ``IRQ_STATUS`` and
+       ``IRQ_ENABLE`` as read back, which checks the pin logic but not the cause.
    * - ``reset_traffic`` in the reduced build with seed 202 ends at its watchdog.
      - Its results case runs slots until a job is outstanding, with no bound. The limits drawn for
        this seed make almost every plan roll back (49,635 of 49,712) and leave no job outstanding,

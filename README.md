@@ -45,9 +45,10 @@ clocked only in slots that need them. It is written in SystemVerilog for one 425
   at the commit request and swapped at the cell's next tick.
 - Occasion resolution across numerologies 0 to 3 with firmware periodicity, offset, duration and
   first-symbol bitmap.
-- The NR search-space hash at one candidate per cycle for any descriptor mix, with the five
-  per-level divisions pipelined one dividend bit a stage so that a new descriptor is set up every
-  cycle, and the Y jump over skipped slots by square-and-multiply on three datapaths.
+- The NR search-space hash at one candidate per cycle for any descriptor mix. Y mod floor(N/L) of
+  the five levels is worked out once per Y and kept beside it, so a new descriptor is set up every
+  cycle by adding n_CI and three conditional subtractions. The Y jump over skipped slots runs by
+  square-and-multiply on three datapaths.
 - Exact counting of candidates and non-overlapped CCEs per occasion, duplicates merged across
   sets, DCI sizes and carriers. Every carrier of a plan, the scheduling cell's own and each
   scheduled cell, is held to its own cell's limits, with part-by-part admission, rollback and drops
@@ -87,17 +88,17 @@ A slot of the reduced build is one tick of its one cell.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Worst-case flagship plan, tick to last accepted beat: eight cells, ten sets, five levels of eight candidates, two DCI sizes, all kept, no result returned before the slot is on air | 4,363 cycles | 8,000 cycles | `make test` (`target1`, variant a) |
-| The same with every cell on 8 occasions of N = 256 | 4,768 cycles | 8,000 cycles | `make test` (`target1`, variant b) |
-| The same in the first slot after a long DRX gap | 4,343 cycles | 8,000 cycles | `make test` (`target1`, variant c) |
-| The same with one cell scheduling all eight carriers | 3,308 cycles | 8,000 cycles | `make test` (`target1`, variant d) |
+| Worst-case flagship plan, tick to last accepted beat: eight cells, ten sets, five levels of eight candidates, two DCI sizes, all kept, no result returned before the slot is on air | 4,366 cycles | 8,000 cycles | `make test` (`target1`, variant a) |
+| The same with every cell on 8 occasions of N = 256 | 4,766 cycles | 8,000 cycles | `make test` (`target1`, variant b) |
+| The same in the first slot after a long DRX gap | 4,358 cycles | 8,000 cycles | `make test` (`target1`, variant c) |
+| The same with one cell scheduling all eight carriers | 3,316 cycles | 8,000 cycles | `make test` (`target1`, variant d) |
 | Random slots with every job and CE request matching the reference model, flagship, four shards summed | 20,005 slots, 55,953 plans, 1,346,314 jobs, 3,488,323 CE requests, 0 mismatches | 20,000 slots | `make test` (`random_slots`, seeds 19, 60, 61, 62) |
 | Slots of that run with a dropped part, with one on a scheduled carrier, with a rollback and with a common overflow | 12,195, 6,053, 11,565 and 6,233 | | `make test` (`random_slots`) |
 | Random slots, reduced build | 20,004 slots, 8,343 plans, 191,869 jobs, 476,779 CE requests, 0 mismatches, 1,771 slots with a drop, 1,530 with a rollback, 939 with a common overflow | 20,000 slots | `make test` (`random_slots`, seed 20) |
 | Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.262% for the union, emitter and feedback, 0.196% store, 0 for the rest | under 1% | `make test` (`idle_slots`) |
-| Hash engine, candidates per cycle over small descriptors with changing N and Mmax, over descriptors of one candidate each and over the target 1 mix, with no idle cycle in any batch | 0.917, 0.835 and 0.976 | one item (candidate or set-end marker) a cycle | `make test` (hash unit bench, `throughput_small`, `throughput_single` and `throughput_target1`, seed 1) |
-| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +220 ps and +237 ps | 0 or more | `make synth` |
-| Flagship size | 142,599 cells, 33,722 flops, 29 RAM macros, 22,297 um² of cells | | `make synth` |
+| Hash engine, candidates per cycle over small descriptors with changing N and Mmax, over descriptors of one candidate each and over the target 1 mix, with no idle cycle in any batch | 0.916, 0.838 and 0.976 | one item (candidate or set-end marker) a cycle | `make test` (hash unit bench, `throughput_small`, `throughput_single` and `throughput_target1`, seed 1) |
+| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +242 ps and +334 ps | 0 or more | `make synth` |
+| Flagship size | 147,159 cells, 35,460 flops, 29 RAM macros, 23,119 um² of cells | | `make synth` |
 | Mutants | 37 of 39 killed, 2 waived as equivalent with a reason | at most 2 waived | `make mutants` |
 | RTL line and branch coverage over the test lists, after listed exclusions, and the test plan's cover points | 99.6% of lines, 99.2% of branches, every one of the 24 RTL cover points and of the port covergroup bins hit | 90% | `make coverage` |
 | Admission and rollback in the budget engine with the tracker, two carriers at 16 CCEs per occasion | every bounded proof passes (depths 30 to 46 from reset), and the same properties hold in random simulation | | `make formal` |

@@ -259,7 +259,7 @@ flagship build.
      - Yes
    * - Store
      - Row rule compares (periodicity, offset, duration, N_CCE, M)
-     - ``cal_store_validate.sv:184``
+     - ``cal_store_validate.sv:195``
      - 12
      - row stage registers
      - yes
@@ -267,7 +267,7 @@ flagship build.
      - Yes
    * - Store
      - Settings rule compares (limits, A against D)
-     - ``cal_store_validate.sv:201``
+     - ``cal_store_validate.sv:212``
      - 17
      - settings registers loaded at start
      - yes
@@ -275,7 +275,7 @@ flagship build.
      - Yes
    * - Store
      - Occasion popcount and sum
-     - ``cal_store_validate.sv:311``
+     - ``cal_store_validate.sv:322``
      - 14
      - ``occupied``, ``count_index``
      - yes, moves only during a commit's row reads

@@ -125,8 +125,8 @@ Verification
        testbenches start with reset released and assert it before the first clock edge.
    * - ``LAST_PLAN`` and ``LAST_PLAN_SLOT`` are compared only once a plan is known to be decided and
        the bus is free between slots.
-     - In the flagship random shards that was 44,297 of about 64,000 carrier outcomes, and 6,145 of
-       8,343 in the reduced build. A register written late but inside the model's settling bound
+     - In the flagship random shards that was 44,527 of about 64,000 carrier outcomes, and 6,012 of
+       8,205 in the reduced build. A register written late but inside the model's settling bound
        is not caught.
    * - The model does not predict a commit withdrawn or refused between its carrying tick's
        acceptance and its planning.

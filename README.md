@@ -92,9 +92,9 @@ A slot of the reduced build is one tick of its one cell.
 | The same with every cell on 8 occasions of N = 256 | 4,766 cycles | 8,000 cycles | `make test` (`target1`, variant b) |
 | The same in the first slot after a long DRX gap | 4,358 cycles | 8,000 cycles | `make test` (`target1`, variant c) |
 | The same with one cell scheduling all eight carriers | 3,316 cycles | 8,000 cycles | `make test` (`target1`, variant d) |
-| Random slots with every job and CE request matching the reference model, flagship, four shards summed | 20,005 slots, 55,953 plans, 1,346,314 jobs, 3,488,323 CE requests, 0 mismatches | 20,000 slots | `make test` (`random_slots`, seeds 19, 60, 61, 62) |
-| Slots of that run with a dropped part, with one on a scheduled carrier, with a rollback and with a common overflow | 12,195, 6,053, 11,565 and 6,233 | | `make test` (`random_slots`) |
-| Random slots, reduced build | 20,004 slots, 8,343 plans, 191,869 jobs, 476,779 CE requests, 0 mismatches, 1,771 slots with a drop, 1,530 with a rollback, 939 with a common overflow | 20,000 slots | `make test` (`random_slots`, seed 20) |
+| Random slots with every job and CE request matching the reference model, flagship, four shards summed | 20,004 slots, 55,862 plans, 1,351,155 jobs, 3,510,793 CE requests, 0 mismatches | 20,000 slots | `make test` (`random_slots`, seeds 19, 60, 61, 62) |
+| Slots of that run with a dropped part, with one on a scheduled carrier, with a rollback and with a common overflow | 12,011, 5,982, 11,367 and 6,316 | | `make test` (`random_slots`) |
+| Random slots, reduced build | 20,003 slots, 8,205 plans, 189,683 jobs, 475,393 CE requests, 0 mismatches, 1,732 slots with a drop, 1,451 with a rollback, 980 with a common overflow | 20,000 slots | `make test` (`random_slots`, seed 20) |
 | Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.262% for the union, emitter and feedback, 0.196% store, 0 for the rest | under 1% | `make test` (`idle_slots`) |
 | Hash engine, candidates per cycle over small descriptors with changing N and Mmax, over descriptors of one candidate each and over the target 1 mix, with no idle cycle in any batch | 0.916, 0.838 and 0.976 | one item (candidate or set-end marker) a cycle | `make test` (hash unit bench, `throughput_small`, `throughput_single` and `throughput_target1`, seed 1) |
 | Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +242 ps and +334 ps | 0 or more | `make synth` |

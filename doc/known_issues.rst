@@ -32,15 +32,10 @@ Performance and implementation
 
    * - Issue
      - Reason
-   * - A Y jump after a long gap takes up to about 350 cycles per CORESET, not the 210 of the
+   * - A Y jump after a long gap takes up to about 370 cycles per CORESET, not the 210 of the
        plan.
-     - Each modular multiply takes 18 cycles plus one per set multiplier bit. Target 1 still
-       holds with this (``target1`` variant (c)).
-   * - The set-up reduces the full Y + n_CI mod floor(N/L) for every descriptor.
-     - The Y request carries no N, so Y mod floor(N/L) cannot be worked out when Y is produced and
-       kept beside it. The set-up takes any N on every descriptor instead. The five lanes of
-       18 division stages and the descriptor fields that travel with them take the hash engine
-       of the flagship from 3,804 to 6,022 flops (``make synth``, ``units.txt``).
+     - Each modular multiply takes 18 cycles plus one per set multiplier bit, and the remainders
+       of the five levels take 17 more. Target 1 still holds with this (``target1`` variant (c)).
    * - The tracker's decision compares take a popcount of stage C flops, not flops directly.
      - Stage C adds the popcounts of its own operation and of the one in stage D and compares both
        against the room flops. The operands are registered one adder level earlier.
@@ -116,6 +111,17 @@ Verification
      - The tests check the jobs, CE requests and outcomes that follow. The long *Y* jump is seen
        only in the plan time, at most 1,200 cycles in the flagship (``make test-top``,
        ``small_parts_burst``).
+   * - In the hash unit bench, common descriptors and parts without items do not always carry the
+       N of their cell and CORESET.
+     - The directed test gives the common sets of one CORESET several N values, and
+       ``throughput_small`` gives some parts without items an N of 4 to 7. Neither reaches the kept
+       remainders, because a common set uses none and a part without items is dropped at the port.
+       The assertion that a descriptor's N is the N of its remainders covers user-specific
+       descriptors only.
+   * - The closing irq check of the top-level tests falls back to the status registers.
+     - When a common overflow was cleared while an overflowing plan ran, the model cannot say
+       whether the cause is set again. The pin is then compared with ``IRQ_STATUS`` and
+       ``IRQ_ENABLE`` as read back, which checks the pin logic but not the cause.
    * - The random simulation of the formal properties holds reset low from time zero.
      - A reset that is low from the start gives no falling edge, so its flops keep their random
        start values until the first clock edge, and the tracker's node tables can take one write of

@@ -244,7 +244,7 @@ package cal_tb_pkg;
     /* verilator no_inline_task */
     bit [NumSets-1:0] fail[16];
     bit [15:0] prio_seen;
-    bit [2:0][13:0] occasions;
+    bit [3:0][13:0] occasions;
     bit [1:0][255:0] variants;
     int unsigned count;
 
@@ -294,7 +294,8 @@ package cal_tb_pkg;
     occasions = '0;
     for (int k = 0; k < NumSets; k++) begin
       search_set_t s = cfg.sets[k];
-      if (!s.enable || s.coreset == 3) continue;
+      // A set that names CORESET 3 still uses its (CORESET, first symbol) pairs
+      if (!s.enable) continue;
       occasions[s.coreset] |= s.symbols;
     end
     count = $countones(occasions);

@@ -64,11 +64,6 @@ Layout
        words, so only the gate-level tests and the RAM bench see the difference. The tracker and
        budget engine clear their valid flops and pointers at reset, and the emitter rewrites its
        bitmaps with writes alone.
-   * - The layout figures of the other units are from an earlier commit.
-     - ``make pnr`` was last run whole on the sources of commit 8419674. The tracker and budget
-       engine of both builds and the flagship emitter were laid out again on the two-bank memories
-       (``pnr/README.rst``). The config changed only in its memory files, which the other units do
-       not use, but they were not laid out again.
    * - The logic of ``cal_top`` and the wires between units are not laid out.
      - Both builds are past 40,000 cells, so each unit is laid out on its own on the ungated clock.
        The SDC's port budget stands in for the wires between units.
@@ -149,14 +144,27 @@ Verification
      - The first watches plan-end entries leaving the pending list, because the context-free pulse
        can arrive while the budget engine's clock is stopped. The second counts the list within its
        credit margin of full.
-   * - Two mutant rows name text that occurs more than once in their file.
-     - M38 (tracker) and M22 (pending list) are found only at their recorded line, so an edit above
-       them makes them gone and fails ``make mutants`` until the line number is updated.
-   * - ``make coverage`` takes longer than the CI aim of half an hour on a loaded machine, and runs
-       the random tests shortened.
-     - The testbenches are large when converted, and the budget testbench alone compiles for many
-       minutes. A converted flagship random run covers about 15 us of simulated time a second, so
-       coverage runs two shards of 400 slots (``dv/coverage/plusargs.list`` and ``skip.list``).
+   * - Five mutant rows name text that occurs more than once in their file.
+     - M06 (plan issue), M22 (pending list), M38 (tracker), M49 (Y datapath) and M55 (set-up) are
+       found only at their recorded line, so an edit above them makes them gone and fails
+       ``make mutants`` until the line number is updated.
+   * - The coverage build of the budget unit bench sets most of the CI time, and coverage runs the
+       random tests shortened.
+     - One generated file of the converted bench compiles for about 800 s on one core, and
+       ``make ci`` starts it first. A converted flagship random run covers about 15 us of simulated
+       time a second, so coverage runs two shards of 400 slots (``dv/coverage/plusargs.list`` and
+       ``skip.list``). The macro form of the memory wrapper bench is left out of coverage, because
+       it needs its define when the bench is built.
+   * - The proofs of ``make formal`` have wall-clock limits.
+     - On a heavily loaded machine ``cover_roll`` once reached its limit of 1,200 s, which fails the
+       run. Inside ``make ci`` on this machine it took 635 s.
+   * - ``make -n ci`` and ``make -n test`` run jobs.
+     - The steps of ``make ci`` share one set of job slots through recursive make, so their recipes
+       are marked to run under ``-n`` as well.
+   * - A ``$stable`` check on a wire declared inside a generate block fails under Verilator although
+       the stream holds.
+     - The emitter's lane check takes its wire from module level instead. Seen with Verilator 5.052
+       only.
    * - Under Verilator an assignment to a field of a packed record that crosses a 32-bit word
        evaluates its right side once per word.
      - A random draw written straight into such a field mixes the bits of two draws. In the

@@ -162,7 +162,7 @@ which ``tb_top`` instantiates. The test meant to reach each point is named in
 Figures of the top-level tests
 ------------------------------
 
-Two top-level tests print figures as well as their verdict. ``target1`` runs the worst-case
+Three top-level tests print figures as well as their verdict. ``target1`` runs the worst-case
 flagship plan in five variants, with every result held until the planned slot is on air, and
 prints for each the worst number of cycles from the tick to the last accepted beat. It fails when a
 variant takes more than 8,000 cycles.
@@ -189,9 +189,10 @@ Variants (d) and (e) also print the candidates a cycle at the tracker's input. W
 handshakes of the hash engine's candidate stream into the tracker that carry a candidate, with the
 set-end markers counted apart, and divide by the cycles from the first to the last handshake of
 each plan. The probe reaches the tracker's ports through the hierarchy, so the gate-level runs
-define ``CAL_GATE_LEVEL`` and leave it out. No throughput limit is checked. Variant (e) took 1,343
-cycles at 0.209 candidates a cycle (591 candidates and 198 set-end markers in 2,831 cycles over
-three plans), and variant (d) ran at 0.894 (``make test``, ``target1``).
+define ``CAL_GATE_LEVEL`` and leave it out. No throughput limit is checked. Variant (e) took 1,069
+cycles at 0.289 candidates a cycle (591 candidates and 198 set-end markers in 2,042 cycles over
+three plans), and variant (d) ran at 0.896 (``make test``, ``target1``). In variant (e) the budget
+engine's row reads, two or three per part, set the pace rather than the hash engine.
 
 ``random_slots`` prints its slots, plans, jobs and CE requests, the slots with a drop, a rollback
 or a common overflow, and three counts of the bus and the commits. The testbench keeps its own copy
@@ -201,6 +202,12 @@ only draws configurations that the swap takes, and the test checks the first one
 rules before it commits them. So every refusal comes from a commit that breaks a rule on purpose:
 one broken validation rule, or a role change to a scheduling cell that cannot take the cell.
 ``swap_refusals`` counts the refusals at the swap.
+
+``idle_slots`` prints the clock-enable duty of each gated unit over 1,000 slots without occasions
+and fails at 1% (target 3). It also counts the cycles in which the calendar's stamp counter steps.
+The calendar is outside target 3, but the counter should stop between the ticks of quiet slots, so
+the test fails when it steps in 5% of the cycles or more. It stepped in 2.9% (``make test``,
+``idle_slots``), while the ticks of the eight cells were evaluated.
 
 The outcome reads between slots share the APB manager with the random firmware. The manager serves
 requests in the order they were queued, whichever process queued them. ``apb_handovers`` counts the

@@ -1799,6 +1799,7 @@ task automatic test_idle_slots();
 
   duty_cycles = 0;
   for (int u = 0; u < 7; u++) duty_count[u] = 0;
+  stamp_steps = 0;
   duty_on = 1'b1;
   u_timing.run_slots(slots, Target3SlotCycles);
   duty_on = 1'b0;
@@ -1810,6 +1811,15 @@ task automatic test_idle_slots();
     check(duty < 0.01, $sformatf("target3 %s duty %0.5f", names[u], duty));
   end
   check(duty_cycles >= longint'(slots) * Target3SlotCycles, "target3 window length");
+
+  // The calendar is outside target 3, but its stamp counter should still stop between the
+  // ticks of quiet slots. It runs while a tick is evaluated, so the bound is looser.
+  begin
+    real stamp_duty = real'(stamp_steps) / real'(duty_cycles);
+    $display("STAMP duty=%0.5f cycles=%0d limit=0.05 %s", stamp_duty, duty_cycles,
+             (stamp_duty < 0.05) ? "PASS" : "FAIL");
+    check(stamp_duty < 0.05, $sformatf("stamp counter steps in %0.5f of quiet cycles", stamp_duty));
+  end
 
   // The slot after the window has work, and some enable must rise for it
   worked = 0;

@@ -264,14 +264,18 @@ module tb_top;
   logic tracker_cand_valid;
   logic tracker_cand_ready;
   logic tracker_set_end;
+  // The calendar's cycle stamp, which should stand still in quiet slots
+  logic [31:0] stamp_now;
 `ifdef CAL_GATE_LEVEL
   assign tracker_cand_valid = 1'b0;
   assign tracker_cand_ready = 1'b0;
   assign tracker_set_end = 1'b0;
+  assign stamp_now = '0;
 `else
   assign tracker_cand_valid = u_dut.u_top.u_tracker.cand_valid;
   assign tracker_cand_ready = u_dut.u_top.u_tracker.cand_ready;
   assign tracker_set_end = u_dut.u_top.u_tracker.cand.set_end;
+  assign stamp_now = 32'(u_dut.u_top.now);
 `endif
 
   // Handshakes counted while the probe is on, between the first and the last of a window
@@ -285,6 +289,8 @@ module tb_top;
   bit duty_on;
   longint unsigned duty_cycles;
   longint unsigned duty_count[7];
+  longint unsigned stamp_steps;
+  logic [31:0] stamp_before;
   longint unsigned test_mode_enable_errors;
 
   always @(posedge clk) begin
@@ -425,7 +431,9 @@ module tb_top;
       duty_cycles++;
       for (int u = 0; u < 6; u++) if (unit_clk_en[u]) duty_count[u]++;
       if (|unit_clk_en) duty_count[6]++;
+      if (stamp_now != stamp_before) stamp_steps++;
     end
+    stamp_before = stamp_now;
     if (test_mode && rst_n && dut_up && unit_clk_en !== 6'h3F) test_mode_enable_errors++;
 
     if (!finished && cycle - test_start_cycle > watchdog_limit)

@@ -1336,63 +1336,100 @@ module tb_hash;
                       levels(8, 8, 8, 8, 8), common ? 0 : n_ci);
   endfunction
 
-  // Degenerate shapes from the design review, streamed back to back with cand_ready high
+  // Copies the settings and time of a cell, so that both give the same Y values
+  function automatic void copy_cell(int unsigned from, int unsigned to);
+    cell_cfg[to] = cell_cfg[from];
+    cell_frame[to] = cell_frame[from];
+    cell_slot[to] = cell_slot[from];
+    for (int unsigned p = 0; p < NumCoresets; p++) y_flag[to][p] = 1'b0;
+  endfunction
+
+  // Batches of at most one plan per tag, each plan on its own cell. A plan may set the N values of
+  // its cell as it opens, because the batch before has drained and no other plan of the batch
+  // uses that cell.
+  int unsigned batch_cell[NumContexts] = '{0, 5, 6, 7};
+
+  task automatic open_plan(inout int unsigned first, output hash_plan plan);
+    if (plans.size() - first == NumContexts) begin
+      run_batch(first);
+      first = plans.size();
+    end
+    plan = new_plan(batch_cell[plans.size() - first]);
+  endtask
+
+  task automatic close_batch(inout int unsigned first);
+    if (plans.size() != first) run_batch(first);
+    first = plans.size();
+  endtask
+
+  function automatic void plan_coresets(hash_plan plan, int unsigned n0, int unsigned n1,
+                                        int unsigned n2);
+    coreset_n_cce[plan.cell_index] = {NCceW'(n2), NCceW'(n1), NCceW'(n0)};
+  endfunction
+
+  // Degenerate shapes from the design review, streamed back to back with cand_ready high. Cells 6
+  // and 7 give the Y values of cells 0 and 5.
   task automatic test_degenerate();
     hash_plan plan;
     desc_t set_descs[$];
     desc_t d;
     int unsigned m[NumLevels];
     int unsigned m_max[NumLevels];
+    int unsigned n_cce[NumCoresets];
     int unsigned first;
     int unsigned size;
+    int unsigned level;
     int unsigned count;
     extreme_y_cells();
+    copy_cell(0, 6);
+    copy_cell(5, 7);
     ready_percent = 100;
     y_gap_percent = 0;
     desc_gap_percent = 0;
-
-    // K = 1 at one level, every n_CI. The n_CI of 6 and 7 run on all three Y values.
     first = plans.size();
-    plan = new_plan(0);
-    for (int unsigned level = 0; level < NumLevels; level++) begin
-      size = 1 << level;
-      for (int unsigned n = size; n < 2 * size; n++) begin
-        set_descs.delete();
-        for (int unsigned n_ci = 0; n_ci < 8; n_ci++) begin
-          for (int unsigned coreset = 0; coreset < NumCoresets; coreset++) begin
-            if (n_ci < 6 && coreset != (n + n_ci) % NumCoresets) continue;
-            m = '{default: 0};
-            m_max = '{default: 0};
-            m[level] = 1 + (n + n_ci + coreset) % 8;
-            m_max[level] = (n_ci % 2 == 0) ? m[level] : 8;
-            set_descs.push_back(shaped_desc(plan, level, 1'b0, coreset, n, m, m_max, n_ci));
-          end
-        end
-        add_set(plan, set_descs);
-      end
-    end
 
-    // The review's examples: N = 20 with M16 = 1, and N = 8 to 15 at L = 8
-    plan = new_plan(5);
-    for (int unsigned n_ci = 6; n_ci < 8; n_ci++) begin
-      for (int unsigned coreset = 0; coreset < NumCoresets; coreset++) begin
-        set_descs = '{fixed_desc(plan, 0, 1'b0, coreset, 20, levels(0, 0, 0, 0, 1),
-                                 levels(0, 0, 0, 0, 1), n_ci),
-                      fixed_desc(plan, 0, 1'b0, coreset, 20, levels(4, 3, 2, 1, 1),
-                                 levels(8, 8, 8, 8, 1), n_ci)};
-        for (int unsigned n = 8; n < 16; n++) begin
-          set_descs.push_back(fixed_desc(plan, 1, 1'b0, coreset, n, levels(0, 0, 0, n - 7, 0),
-                                         levels(0, 0, 0, 8, 0), n_ci));
-          set_descs.push_back(fixed_desc(plan, 1, 1'b0, coreset, n, levels(8, 8, 8, 8, 0),
-                                         levels(8, 8, 8, 8, 0), n_ci));
+    // K = 1 at one level, every n_CI, one plan per N with that N on all three CORESETs. The n_CI
+    // of 6 and 7 run on all three Y values.
+    for (int unsigned n = 1; n < 32; n++) begin
+      level = 0;
+      while ((2 << level) <= n) level++;
+      open_plan(first, plan);
+      plan_coresets(plan, n, n, n);
+      set_descs.delete();
+      for (int unsigned n_ci = 0; n_ci < 8; n_ci++) begin
+        for (int unsigned coreset = 0; coreset < NumCoresets; coreset++) begin
+          if (n_ci < 6 && coreset != (n + n_ci) % NumCoresets) continue;
+          m = '{default: 0};
+          m_max = '{default: 0};
+          m[level] = 1 + (n + n_ci + coreset) % 8;
+          m_max[level] = (n_ci % 2 == 0) ? m[level] : 8;
+          set_descs.push_back(shaped_desc(plan, level, 1'b0, coreset, n, m, m_max, n_ci));
         end
-        add_set(plan, set_descs);
+      end
+      add_set(plan, set_descs);
+
+      // The review's examples: N = 20 with M16 = 1, and N = 8 to 15 at L = 8
+      if (n != 20 && (n < 8 || n > 15)) continue;
+      for (int unsigned n_ci = 6; n_ci < 8; n_ci++) begin
+        for (int unsigned coreset = 0; coreset < NumCoresets; coreset++) begin
+          if (n == 20)
+            set_descs = '{fixed_desc(plan, 8, 1'b0, coreset, 20, levels(0, 0, 0, 0, 1),
+                                     levels(0, 0, 0, 0, 1), n_ci),
+                          fixed_desc(plan, 8, 1'b0, coreset, 20, levels(4, 3, 2, 1, 1),
+                                     levels(8, 8, 8, 8, 1), n_ci)};
+          else
+            set_descs = '{fixed_desc(plan, 9, 1'b0, coreset, n, levels(0, 0, 0, n - 7, 0),
+                                     levels(0, 0, 0, 8, 0), n_ci),
+                          fixed_desc(plan, 9, 1'b0, coreset, n, levels(8, 8, 8, 8, 0),
+                                     levels(8, 8, 8, 8, 0), n_ci)};
+          add_set(plan, set_descs);
+        end
       end
     end
 
     // The same shapes in common sets, where Y and n_CI are 0
-    plan = new_plan(3);
-    for (int unsigned level = 0; level < NumLevels; level++) begin
+    open_plan(first, plan);
+    for (level = 0; level < NumLevels; level++) begin
       size = 1 << level;
       set_descs.delete();
       for (int unsigned n = size; n < 2 * size; n++) begin
@@ -1404,11 +1441,11 @@ module tb_hash;
       end
       add_set(plan, set_descs);
     end
-    run_batch(first);
 
-    // K = 0 at L = 16: N = 8 with M = 2 at every level, then N = 4 to 15
-    first = plans.size();
-    plan = new_plan(5);
+    // K = 0 at L = 16: N = 8 with M = 2 at every level, then N = 4 to 15 on every CORESET over
+    // twelve plans, with a different N on each CORESET of a plan
+    open_plan(first, plan);
+    plan_coresets(plan, 8, 8, 8);
     for (int unsigned n_ci = 0; n_ci < 8; n_ci++) begin
       set_descs.delete();
       for (int unsigned coreset = 0; coreset < NumCoresets; coreset++)
@@ -1416,57 +1453,70 @@ module tb_hash;
                                        levels(2, 2, 2, 2, 2), n_ci));
       add_set(plan, set_descs);
     end
-    plan = new_plan(2);
-    for (int unsigned n = 4; n < 16; n++) begin
+    for (int unsigned k = 0; k < 12; k++) begin
+      open_plan(first, plan);
+      for (int unsigned coreset = 0; coreset < NumCoresets; coreset++)
+        n_cce[coreset] = 4 + 3 * (k % 4) + (coreset + k / 4) % NumCoresets;
+      plan_coresets(plan, n_cce[0], n_cce[1], n_cce[2]);
       set_descs.delete();
       for (int unsigned coreset = 0; coreset < NumCoresets; coreset++)
-        set_descs.push_back(fixed_desc(plan, n % 10, 1'b0, coreset, n, levels(2, 2, 2, 2, 2),
-                                       levels(2, 3, 4, 8, 2), n % 8));
+        set_descs.push_back(fixed_desc(plan, k % 10, 1'b0, coreset, n_cce[coreset],
+                                       levels(2, 2, 2, 2, 2), levels(2, 3, 4, 8, 2),
+                                       n_cce[coreset] % 8));
       add_set(plan, set_descs);
     end
-    plan = new_plan(7);
+    open_plan(first, plan);
     set_descs.delete();
     for (int unsigned n = 4; n < 16; n++)
       set_descs.push_back(fixed_desc(plan, 0, 1'b1, n % NumCoresets, n, levels(2, 2, 2, 2, 2),
                                      levels(2, 2, 2, 2, 2), 0));
     add_set(plan, set_descs);
-    run_batch(first);
 
     // Several empty levels in one descriptor, between busy ones. Shapes with N = 1: candidates
-    // at L = 1 only, no candidates but set_last (marker only), and no items at all.
-    first = plans.size();
-    for (int unsigned k = 0; k < 2; k++) begin
-      bit common = (k == 1);
-      plan = new_plan(common ? 6 : 0);
+    // at L = 1 only, no candidates but set_last (marker only), and no items at all. In the
+    // user-specific plans the CORESETs take turns at N = 256 (busy), N = 1 and N = 2 or 3.
+    for (int unsigned k = 0; k < 5; k++) begin
+      bit common = (k == 4);
+      int unsigned busy = k % NumCoresets;
+      int unsigned empty = (k + 1) % NumCoresets;
+      int unsigned other = (k + 2) % NumCoresets;
+      open_plan(first, plan);
+      n_cce[busy] = 256;
+      n_cce[empty] = 1;
+      n_cce[other] = 2 + k % 2;
+      if (!common) plan_coresets(plan, n_cce[0], n_cce[1], n_cce[2]);
       for (int unsigned round = 0; round < 8; round++) begin
-        int unsigned coreset = round % NumCoresets;
-        int unsigned n_ci = 7 - round;
-        set_descs = '{busy_desc(plan, round, common, coreset, n_ci),
-                      fixed_desc(plan, round, common, coreset, 1, levels(3, 1, 2, 4, 8),
-                                 levels(8, 1, 2, 4, 8), common ? 0 : n_ci),
-                      fixed_desc(plan, round, common, coreset, 1, levels(0, 8, 8, 8, 8),
-                                 levels(0, 8, 8, 8, 8), common ? 0 : n_ci),
-                      fixed_desc(plan, round, common, coreset, 1, levels(0, 1, 1, 1, 1),
-                                 levels(0, 1, 1, 1, 1), common ? 0 : n_ci),
-                      busy_desc(plan, round, common, coreset, n_ci),
-                      fixed_desc(plan, round, common, coreset, 2, levels(1, 1, 1, 1, 1),
-                                 levels(1, 1, 1, 1, 1), common ? 0 : n_ci),
-                      fixed_desc(plan, round, common, coreset, 3, levels(0, 2, 2, 2, 2),
-                                 levels(0, 2, 2, 2, 2), common ? 0 : n_ci),
-                      busy_desc(plan, round, common, coreset, n_ci),
-                      fixed_desc(plan, round, common, coreset, 1, levels(0, 2, 3, 5, 7),
-                                 levels(0, 8, 8, 8, 8), common ? 0 : n_ci)};
+        int unsigned n_ci = common ? 0 : 7 - round;
+        if (common) begin
+          busy = round % NumCoresets;
+          empty = busy;
+          other = busy;
+        end
+        set_descs = '{busy_desc(plan, round, common, busy, n_ci),
+                      fixed_desc(plan, round, common, empty, 1, levels(3, 1, 2, 4, 8),
+                                 levels(8, 1, 2, 4, 8), n_ci),
+                      fixed_desc(plan, round, common, empty, 1, levels(0, 8, 8, 8, 8),
+                                 levels(0, 8, 8, 8, 8), n_ci),
+                      fixed_desc(plan, round, common, empty, 1, levels(0, 1, 1, 1, 1),
+                                 levels(0, 1, 1, 1, 1), n_ci),
+                      busy_desc(plan, round, common, busy, n_ci),
+                      fixed_desc(plan, round, common, other, common ? 2 : n_cce[other],
+                                 levels(1, 1, 1, 1, 1), levels(1, 1, 1, 1, 1), n_ci),
+                      fixed_desc(plan, round, common, other, common ? 3 : n_cce[other],
+                                 levels(0, 2, 2, 2, 2), levels(0, 2, 2, 2, 2), n_ci),
+                      busy_desc(plan, round, common, busy, n_ci),
+                      fixed_desc(plan, round, common, empty, 1, levels(0, 2, 3, 5, 7),
+                                 levels(0, 8, 8, 8, 8), n_ci)};
         add_set(plan, set_descs);
       end
     end
-    run_batch(first);
 
     // Mmax above K, Mmax = 0 at levels without candidates, and M below Mmax
-    first = plans.size();
-    plan = new_plan(0);
-    for (int unsigned level = 0; level < NumLevels; level++) begin
+    for (level = 0; level < NumLevels; level++) begin
       size = 1 << level;
       for (int unsigned n = size; n < 2 * size && n <= 256; n += (level < 3) ? 1 : 3) begin
+        open_plan(first, plan);
+        plan_coresets(plan, n, n, n);
         set_descs.delete();
         for (int unsigned count_m = 1; count_m <= 8; count_m++) begin
           m = '{default: 0};
@@ -1479,44 +1529,56 @@ module tb_hash;
         add_set(plan, set_descs);
       end
     end
-    set_descs.delete();
-    foreach (m[i]) begin
-      m[i] = 0;
-      m_max[i] = 0;
+
+    // M = Mmax = 8 at every level for N = 3, 16, 29 and so on to 107, one N per CORESET
+    for (level = 0; level < NumLevels; level++) begin
+      m[level] = 8;
+      m_max[level] = 8;
     end
-    for (int unsigned n = 3; n < 120; n += 13) begin
-      for (int unsigned level = 0; level < NumLevels; level++) begin
-        m[level] = 8;
-        m_max[level] = 8;
-      end
-      set_descs.push_back(shaped_desc(plan, 5, 1'b0, n % NumCoresets, n, m, m_max, n % 8));
-    end
-    add_set(plan, set_descs);
-    for (int unsigned zero = 0; zero < NumLevels; zero++) begin
+    for (int unsigned k = 0; k < 3; k++) begin
+      open_plan(first, plan);
+      for (int unsigned coreset = 0; coreset < NumCoresets; coreset++)
+        n_cce[coreset] = 3 + 13 * (NumCoresets * k + coreset);
+      plan_coresets(plan, n_cce[0], n_cce[1], n_cce[2]);
       set_descs.delete();
-      for (int unsigned level = 0; level < NumLevels; level++) begin
-        m[level] = (level == zero) ? 0 : 1 + (zero + level) % 8;
-        m_max[level] = (level == zero) ? 0 : 8;
-      end
-      set_descs.push_back(shaped_desc(plan, 6, 1'b0, zero % NumCoresets, 200, m, m_max, zero));
-      set_descs.push_back(shaped_desc(plan, 6, 1'b0, zero % NumCoresets, 37, m, m_max, 7));
+      for (int unsigned coreset = 0; coreset < NumCoresets; coreset++)
+        set_descs.push_back(shaped_desc(plan, 5, 1'b0, coreset, n_cce[coreset], m, m_max,
+                                        n_cce[coreset] % 8));
       add_set(plan, set_descs);
     end
 
+    // Mmax = 0 at one level at a time, with N = 200 and N = 37
+    foreach (n_cce[i]) n_cce[i] = (i == 0) ? 200 : 37;
+    for (int unsigned k = 0; k < 2; k++) begin
+      open_plan(first, plan);
+      plan_coresets(plan, n_cce[k], n_cce[k], n_cce[k]);
+      for (int unsigned zero = 0; zero < NumLevels; zero++) begin
+        for (level = 0; level < NumLevels; level++) begin
+          m[level] = (level == zero) ? 0 : 1 + (zero + level) % 8;
+          m_max[level] = (level == zero) ? 0 : 8;
+        end
+        set_descs = '{shaped_desc(plan, 6, 1'b0, zero % NumCoresets, n_cce[k], m, m_max,
+                                  (k == 0) ? zero : 7)};
+        add_set(plan, set_descs);
+      end
+    end
+
     // Every level at M = Mmax = 0: without set_last nothing comes out, with it only the marker
-    set_descs = '{busy_desc(plan, 7, 1'b0, 1, 3),
+    open_plan(first, plan);
+    plan_coresets(plan, 256, 64, 256);
+    set_descs = '{busy_desc(plan, 7, 1'b0, 0, 3),
                   fixed_desc(plan, 7, 1'b0, 1, 64, '0, '0, 3),
-                  busy_desc(plan, 7, 1'b0, 1, 3),
+                  busy_desc(plan, 7, 1'b0, 0, 3),
                   fixed_desc(plan, 7, 1'b0, 1, 64, '0, '0, 3)};
     add_set(plan, set_descs);
 
     // Random M below Mmax in common sets
-    plan = new_plan(4);
+    open_plan(first, plan);
     for (int unsigned set = 0; set < 10; set++) begin
       set_descs.delete();
       count = 1 + $urandom % 4;
       for (int unsigned part = 0; part < count; part++) begin
-        for (int unsigned level = 0; level < NumLevels; level++) begin
+        for (level = 0; level < NumLevels; level++) begin
           m_max[level] = $urandom_range(8, 0);
           m[level] = $urandom_range(m_max[level], 0);
         end
@@ -1525,66 +1587,77 @@ module tb_hash;
       end
       add_set(plan, set_descs);
     end
-    run_batch(first);
+    close_batch(first);
 
     report_rate("degenerate");
     settle();
   endtask
 
   // Every N from 1 to 256 at every level, with Mmax = M from 1 to 8 rotated over the levels and
-  // every n_CI, on six Y values and in common sets
+  // every n_CI, on six Y values and in common sets. Cells 0 and 5 give Y = 0, 131070 and 1, and
+  // cells 1 and 6 the same three random values, so each Y value sits on two CORESETs of every
+  // batch. Each batch gives those two CORESETs the next two N values, counted from an offset of
+  // the Y value, so 128 batches take every N.
   task automatic test_sweep();
     hash_plan plan;
     desc_t set_descs[$];
     int unsigned m[NumLevels];
     int unsigned first;
-    int unsigned n_ci;
+    int unsigned n;
+    int unsigned cell_index;
     int unsigned modulus = (1 << HashW) - 1;
+    int unsigned sweep_cell[NumContexts] = '{0, 5, 1, 6};
+    int unsigned y_number[NumContexts][NumCoresets] = '{'{0, 1, 2}, '{1, 0, 2}, '{3, 4, 5},
+                                                         '{3, 4, 5}};
+    bit swept[6][256];
+    int unsigned missed = 0;
     extreme_y_cells();
     cell_cfg[1].hash_d = HashW'(modulus);
     cell_cfg[1].c_rnti = 16'($urandom_range(65535, 1));
     for (int unsigned p = 0; p < NumCoresets; p++)
       cell_cfg[1].hash_a[p] = HashW'($urandom_range(modulus - 2, 2));
     cell_slot[1] = SlotW'($urandom % slots_in_frame(1));
+    copy_cell(1, 6);
     for (int unsigned p = 0; p < NumCoresets; p++)
-      $display("sweep: cell 1 CORESET %0d has Y %0d", p, y_of(1, p, cell_slot[1]));
+      $display("sweep: cells 1 and 6 CORESET %0d have Y %0d", p, y_of(1, p, cell_slot[1]));
     ready_percent = 100;
     y_gap_percent = 0;
     desc_gap_percent = 0;
 
-    // Y = 0 (cell 0, CORESET 0) and Y = 131070 (cell 5, CORESET 0), every n_CI
-    first = plans.size();
-    for (int unsigned k = 0; k < 2; k++) begin
-      plan = new_plan(k == 0 ? 0 : 5);
-      for (int unsigned n = 1; n <= 256; n++) begin
-        set_descs.delete();
-        for (int unsigned base = 0; base < 8; base++) begin
-          for (int unsigned level = 0; level < NumLevels; level++) m[level] = 1 + (base + level) % 8;
-          for (n_ci = 0; n_ci < 8; n_ci++)
-            set_descs.push_back(shaped_desc(plan, n % 10, 1'b0, 0, n, m, m, n_ci));
-        end
-        add_set(plan, set_descs);
-      end
-    end
-    run_batch(first);
-
-    // Y = 1 (cell 0, CORESET 2), three random Y values of cell 1, and common sets
-    first = plans.size();
-    for (int unsigned k = 0; k < 3; k++) begin
-      plan = new_plan(k);
-      for (int unsigned n = 1; n <= 256; n++) begin
-        set_descs.delete();
+    for (int unsigned batch = 0; batch < 128; batch++) begin
+      first = plans.size();
+      for (int unsigned k = 0; k < NumContexts; k++) begin
+        cell_index = sweep_cell[k];
+        plan = new_plan(cell_index);
         for (int unsigned coreset = 0; coreset < NumCoresets; coreset++) begin
-          if (k != 1 && coreset != 2) continue;
+          n = 1 + (2 * batch + k % 2 + 43 * y_number[k][coreset]) % 256;
+          coreset_n_cce[cell_index][coreset] = NCceW'(n);
+          swept[y_number[k][coreset]][n-1] = 1'b1;
+          set_descs.delete();
           for (int unsigned base = 0; base < 8; base++) begin
             for (int unsigned level = 0; level < NumLevels; level++)
               m[level] = 1 + (base + level) % 8;
-            for (n_ci = 0; n_ci < ((k == 2) ? 1 : 8); n_ci++)
-              set_descs.push_back(shaped_desc(plan, n % 10, k == 2, coreset, n, m, m, n_ci));
+            for (int unsigned n_ci = 0; n_ci < 8; n_ci++)
+              set_descs.push_back(shaped_desc(plan, coreset, 1'b0, coreset, n, m, m, n_ci));
           end
+          add_set(plan, set_descs);
         end
-        add_set(plan, set_descs);
       end
+      run_batch(first);
+    end
+    foreach (swept[y, i]) if (!swept[y][i]) missed++;
+    check(missed == 0, $sformatf("%0d pairs of Y value and N not swept", missed));
+
+    // Common sets, where Y and n_CI are 0
+    first = plans.size();
+    plan = new_plan(2);
+    for (n = 1; n <= 256; n++) begin
+      set_descs.delete();
+      for (int unsigned base = 0; base < 8; base++) begin
+        for (int unsigned level = 0; level < NumLevels; level++) m[level] = 1 + (base + level) % 8;
+        set_descs.push_back(shaped_desc(plan, n % 10, 1'b1, 2, n, m, m, 0));
+      end
+      add_set(plan, set_descs);
     end
     run_batch(first);
 
@@ -1602,25 +1675,37 @@ module tb_hash;
     int unsigned first;
     int unsigned cell_index;
     int unsigned coreset;
+    int unsigned small_coreset;
     int unsigned waited;
     int unsigned in_flight_at_reset;
     longint unsigned released;
-    // Port register, two queue entries, 20 set-up stages and the stream's descriptor register
-    int unsigned capacity = 24;
+    // Port register, two queue entries, 11 set-up stages and the stream's descriptor register
+    int unsigned capacity = 15;
     for (int unsigned c = 0; c < Cells; c++) random_cell(c);
     for (int unsigned round = 0; round < 12; round++) begin
       bit stalled = (round % 2 == 0);
 
-      // Fill: busy descriptors, some with an empty level, marked by their vids
+      // Fill: busy descriptors, some with an empty level, marked by their vids. In the
+      // user-specific sets those come from the one CORESET of N = 8 to 15.
       first = plans.size();
       cell_index = $urandom % Cells;
       advance_time(cell_index);
+      small_coreset = $urandom % NumCoresets;
+      for (int unsigned p = 0; p < NumCoresets; p++)
+        coreset_n_cce[cell_index][p] = NCceW'((p == small_coreset) ? 8 + $urandom % 8 : 256);
       plan = new_plan(cell_index);
       for (int unsigned set = 0; set < 4; set++) begin
         set_descs.delete();
         for (int unsigned part = 0; part < 10; part++) begin
-          d = busy_desc(plan, set, set == 0, $urandom % NumCoresets, $urandom % 8);
-          if (part % 3 == 2) d.n_cce = NCceW'(8 + $urandom % 8);
+          if (set == 0) begin
+            d = busy_desc(plan, set, 1'b1, $urandom % NumCoresets, 0);
+            if (part % 3 == 2) d.n_cce = NCceW'(8 + $urandom % 8);
+          end else begin
+            coreset = (part % 3 == 2) ? small_coreset
+                                      : (small_coreset + 1 + $urandom % 2) % NumCoresets;
+            d = busy_desc(plan, set, 1'b0, coreset, $urandom % 8);
+            d.n_cce = coreset_n_cce[cell_index][coreset];
+          end
           d.vids = 16'hDEAD;
           set_descs.push_back(d);
         end
@@ -1655,18 +1740,22 @@ module tb_hash;
         filler.done = 1'b1;
       end
 
-      // New plan on tag 0: a common set and a user-specific set
+      // New plan on tag 0: a common set and a user-specific set on a CORESET of N = 8 to 15.
+      // The reset has emptied the engine, so the N may change here.
       cell_index = $urandom % Cells;
       advance_time(cell_index);
       coreset = $urandom % NumCoresets;
+      coreset_n_cce[cell_index][coreset] = NCceW'(8 + $urandom % 8);
       plan = new_plan(cell_index);
       set_descs = '{fixed_desc(plan, 0, 1'b1, $urandom % NumCoresets, 1 + $urandom % 256,
                                levels(2, 2, 2, 2, 2), levels(4, 4, 4, 4, 4), 0)};
       add_set(plan, set_descs);
       set_descs = '{busy_desc(plan, 1, 1'b0, coreset, $urandom % 8),
-                    fixed_desc(plan, 1, 1'b0, coreset, 8, levels(1, 2, 3, 4, 5),
-                               levels(8, 8, 8, 8, 8), $urandom % 8),
+                    fixed_desc(plan, 1, 1'b0, coreset, coreset_n_cce[cell_index][coreset],
+                               levels(1, 2, 3, 4, 5), levels(8, 8, 8, 8, 8), $urandom % 8),
                     busy_desc(plan, 1, 1'b0, coreset, $urandom % 8)};
+      set_descs[0].n_cce = coreset_n_cce[cell_index][coreset];
+      set_descs[2].n_cce = coreset_n_cce[cell_index][coreset];
       add_set(plan, set_descs);
       request = '0;
       request.tag = TagW'(plan.tag);

@@ -39,6 +39,11 @@ Performance and implementation
    * - The tracker's decision compares take a popcount of stage C flops, not flops directly.
      - Stage C adds the popcounts of its own operation and of the one in stage D and compares both
        against the room flops. The operands are registered one adder level earlier.
+   * - The flagship's layout estimate at synthesis leaves 5 ps.
+     - Its worst path runs from the feedback unit's registered summary hits (``sum_hit_q``), which
+       fan out to every per-cell counter of a kind. The routed feedback layout meets the clock by
+       300 ps and the estimate moved between 5 and 58 ps over the runs of this release, but a copy
+       of the select per counter kind would give margin.
    * - Lateness relies on the calendar's stamp counter and on one decision event per popped tick,
        in order.
      - These are checked by assertions only.

@@ -92,22 +92,29 @@ A slot of the reduced build is one tick of its one cell.
 | The same with every cell on 8 occasions of N = 256 | 4,766 cycles | 8,000 cycles | `make test` (`target1`, variant b) |
 | The same in the first slot after a long DRX gap | 4,358 cycles | 8,000 cycles | `make test` (`target1`, variant c) |
 | The same with one cell scheduling all eight carriers | 3,316 cycles | 8,000 cycles | `make test` (`target1`, variant d) |
-| Random slots with every job and CE request matching the reference model, flagship, four shards summed | 20,004 slots, 55,862 plans, 1,351,155 jobs, 3,510,793 CE requests, 0 mismatches | 20,000 slots | `make test` (`random_slots`, seeds 19, 60, 61, 62) |
-| Slots of that run with a dropped part, with one on a scheduled carrier, with a rollback and with a common overflow | 12,011, 5,982, 11,367 and 6,316 | | `make test` (`random_slots`) |
-| Random slots, reduced build | 20,003 slots, 8,205 plans, 189,683 jobs, 475,393 CE requests, 0 mismatches, 1,732 slots with a drop, 1,451 with a rollback, 980 with a common overflow | 20,000 slots | `make test` (`random_slots`, seed 20) |
-| Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.262% for the union, emitter and feedback, 0.196% store, 0 for the rest | under 1% | `make test` (`idle_slots`) |
+| One cell scheduling all eight carriers, every set one or two candidates at each of two levels, and the candidates per cycle at the tracker's input | 1,069 cycles, 0.289 candidates a cycle | 8,000 cycles | `make test` (`target1`, variant e) |
+| Random slots with every job and CE request matching the reference model, flagship, four shards summed | 20,004 slots, 54,247 plans, 1,308,546 jobs, 3,194,937 CE requests, 0 mismatches | 20,000 slots | `make test` (`random_slots`, seeds 19, 60, 61, 62) |
+| Slots of that run with a dropped part, with one on a scheduled carrier, with a rollback and with a common overflow, and APB transfers from the two bus sources back to back | 12,401, 6,673, 11,695 and 6,478 slots, 29,398 transfers | | `make test` (`random_slots`) |
+| Random slots, reduced build | 20,001 slots, 8,452 plans, 188,733 jobs, 465,196 CE requests, 0 mismatches, 1,943 slots with a drop, 1,624 with a rollback, 1,318 with a common overflow | 20,000 slots | `make test` (`random_slots`, seed 20) |
+| Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.262% for the union, emitter and feedback, 0.196% store, 0 for the rest (the calendar's stamp counter steps in 2.9%) | under 1% | `make test` (`idle_slots`) |
 | Hash engine, candidates per cycle over small descriptors with changing N and Mmax, over descriptors of one candidate each and over the target 1 mix, with no idle cycle in any batch | 0.916, 0.838 and 0.976 | one item (candidate or set-end marker) a cycle | `make test` (hash unit bench, `throughput_small`, `throughput_single` and `throughput_target1`, seed 1) |
-| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +242 ps and +334 ps | 0 or more | `make synth` |
-| Flagship size | 147,159 cells, 35,460 flops, 29 RAM macros, 23,119 um² of cells | | `make synth` |
-| Mutants | 37 of 39 killed, 2 waived as equivalent with a reason | at most 2 waived | `make mutants` |
+| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +164 ps and +371 ps | 0 or more | `make synth` |
+| Flagship size | 147,121 cells, 35,469 flops, 29 RAM macros, 23,112 um² of cells | | `make synth` |
+| Mutants | 42 of 43 killed, 1 waived as equivalent with a reason | at most 2 waived | `make mutants` |
 | RTL line and branch coverage over the test lists, after listed exclusions, and the test plan's cover points | 99.6% of lines, 99.2% of branches, every one of the 24 RTL cover points and of the port covergroup bins hit | 90% | `make coverage` |
 | Admission and rollback in the budget engine with the tracker, two carriers at 16 CCEs per occasion | every bounded proof passes (depths 30 to 46 from reset), and the same properties hold in random simulation | | `make formal` |
-| Layout of each unit of both builds | 14 of 14 unit layouts pass at both corners with no router violation and every routed unit is proved equal to its RTL (the tracker and budget engine of both builds and the flagship emitter on the sources of commit 745a4af, the other units on 8419674) | | `make pnr` |
-| Gate-level tests of the synthesized netlists, one top-level test and a start from unknown values | pass in both builds | | `make pnr` (gate-level step) |
+| Layout of each unit of both builds | 14 of 14 unit layouts pass: every net routed, no router violation, positive setup and hold slack at the slow and fast corners, and every routed unit proved equal to its RTL (sources of commit 97bfcb2) | | `make pnr` |
+| Gate-level tests of the synthesized netlists, one top-level test and a start from unknown values | pass in both builds (commit 97bfcb2) | | `make pnr` (gate-level step) |
 
 `make pnr` lays out each of the seven units of both builds on its own, from one config
 (`pnr/config.mk`) and one SDC (`syn/cal.sdc`), because both builds are past 40,000 cells at
-synthesis while every unit stays under 40,000. Reduced sizes were no option, because the reduced
-build is already the smallest configuration of the RTL. The logic of `cal_top` and the wires
-between units are not laid out. `pnr/README.rst` has the flow and the figures, and the open points
-are listed in `doc/known_issues.rst`. No release is declared while layout fails.
+synthesis while every unit stays under 40,000 (the largest, the flagship tracker, has 38,577).
+Reduced sizes were no option, because the reduced build is already the smallest configuration of the
+RTL. The logic of `cal_top` and the wires between units are not laid out. `pnr/README.rst` has the
+flow and the figures, and the open points are listed in `doc/known_issues.rst`.
+
+## Release
+
+This is release 1.0. Every feature listed above is built, `make pnr` passes for all fourteen unit
+layouts, and the known-issues list holds no missing feature, hang or data corruption. The figures
+above are those of the release, with the make target beside each.

@@ -291,7 +291,7 @@ flagship build.
      - Yes
    * - Hash
      - Y slot distance ×3
-     - ``cal_y_datapath.sv:163``
+     - ``cal_y_datapath.sv:162``
      - 8
      - request and store registers loaded at the take
      - yes
@@ -299,7 +299,7 @@ flagship build.
      - Yes
    * - Hash
      - Y frame compare ×3
-     - ``cal_y_datapath.sv:167``
+     - ``cal_y_datapath.sv:166``
      - 10
      - same
      - yes
@@ -307,7 +307,7 @@ flagship build.
      - Yes
    * - Hash
      - Y restart exponent, slot plus 1 ×3
-     - ``cal_y_datapath.sv:170``
+     - ``cal_y_datapath.sv:169``
      - 8
      - ``slot_q``
      - yes
@@ -315,7 +315,7 @@ flagship build.
      - Yes
    * - Hash
      - Y exponent leading one and zero test ×3
-     - ``cal_y_datapath.sv:180``, ``:191``
+     - ``cal_y_datapath.sv:179``, ``:190``
      - 8
      - exponent candidates, picked by ``use_store_q``
      - yes, once a request
@@ -323,7 +323,7 @@ flagship build.
      - Yes
    * - Hash
      - Y exponent normalize shift ×3
-     - ``cal_y_datapath.sv:209``
+     - ``cal_y_datapath.sv:208``
      - 8
      - exponent candidates, picked by ``use_store_q``
      - yes, once a request
@@ -331,7 +331,7 @@ flagship build.
      - Yes
    * - Hash
      - Y remainder step, trial minus K ×15 (five levels of three datapaths)
-     - ``cal_y_datapath.sv:286``
+     - ``cal_y_datapath.sv:285``
      - 10 to 6
      - the partial remainder (picked by its registered borrow), a bit of ``reduce_y_q`` and
        ``n_cce_q``
@@ -340,7 +340,7 @@ flagship build.
      - Yes
    * - Hash
      - Y level without positions, floor(N/L) = 0 ×15
-     - ``cal_y_datapath.sv:290``
+     - ``cal_y_datapath.sv:289``
      - 9 to 5
      - ``n_cce_q``, loaded at the take
      - yes, once a request

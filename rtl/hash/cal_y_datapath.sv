@@ -23,7 +23,6 @@ module cal_y_datapath #(
     input  cal_pkg::y_req_t                              req,
     output logic                                         write_valid,
     output logic                 [    cal_pkg::TagW-1:0] write_tag,
-    output logic                 [   cal_pkg::HashW-1:0] write_value,
     output cal_hash_pkg::y_mod_t                         write_mod,
     output logic                 [   cal_pkg::NCceW-1:0] write_n_cce,
     output logic                                         write_set_valid,
@@ -334,7 +333,6 @@ module cal_y_datapath #(
   // Result. A newer request of the same tag already waiting keeps the tag's Y invalid.
   assign write_valid = (state_q == YWrite);
   assign write_tag = tag_q;
-  assign write_value = reduce_y_q;
   assign write_n_cce = n_cce_q;
   assign write_set_valid = !(held_q && held_req_q.tag == tag_q);
 

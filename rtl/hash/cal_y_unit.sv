@@ -23,10 +23,6 @@ module cal_y_unit #(
   logic   [NumCoresets-1:0]            accept;
   logic   [NumCoresets-1:0]            write_valid;
   logic   [NumCoresets-1:0][ TagW-1:0] write_tag;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Y itself stays in the datapath's own store
-  logic   [NumCoresets-1:0][HashW-1:0] write_value;
-  /* verilator lint_on UNUSEDSIGNAL */
   y_mod_t [NumCoresets-1:0]            write_mod;
   logic   [NumCoresets-1:0][NCceW-1:0] write_n_cce;
   logic   [NumCoresets-1:0]            write_set_valid;
@@ -58,7 +54,6 @@ module cal_y_unit #(
         .req            (y_req),
         .write_valid    (write_valid[coreset]),
         .write_tag      (write_tag[coreset]),
-        .write_value    (write_value[coreset]),
         .write_mod      (write_mod[coreset]),
         .write_n_cce    (write_n_cce[coreset]),
         .write_set_valid(write_set_valid[coreset]),

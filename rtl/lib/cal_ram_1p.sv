@@ -36,9 +36,10 @@ module cal_ram_1p #(
 
 `ifdef CAL_ASAP7_MACROS
   if (UseMacro) begin : g_macro
-    // Tiles of fakeram_256x128, rows by the upper address bits
+    // Tiles of fakeram_256x64 for words of up to 64 bits and of fakeram_256x128 above, rows by
+    // the upper address bits
     localparam int unsigned TileDepth = 256;
-    localparam int unsigned TileWidth = 128;
+    localparam int unsigned TileWidth = Width <= 64 ? 64 : 128;
     localparam int unsigned TileAddrW = 8;
     localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
     localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
@@ -66,14 +67,25 @@ module cal_ram_1p #(
       assign tile_enable[r] = enable && row == RowW'(r);
 
       for (genvar c = 0; c < Columns; c++) begin : g_column
-        fakeram_256x128 u_macro (
-            .clk    (clk),
-            .ce_in  (tile_enable[r]),
-            .we_in  (write),
-            .addr_in(tile_addr),
-            .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
-            .rd_out (tile_rdata[r][c*TileWidth+:TileWidth])
-        );
+        if (TileWidth == 64) begin : g_narrow
+          fakeram_256x64 u_macro (
+              .clk    (clk),
+              .ce_in  (tile_enable[r]),
+              .we_in  (write),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
+              .rd_out (tile_rdata[r][c*TileWidth+:TileWidth])
+          );
+        end else begin : g_wide
+          fakeram_256x128 u_macro (
+              .clk    (clk),
+              .ce_in  (tile_enable[r]),
+              .we_in  (write),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
+              .rd_out (tile_rdata[r][c*TileWidth+:TileWidth])
+          );
+        end
       end
     end
 

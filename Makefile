@@ -99,10 +99,10 @@ elab:
 test: test-unit test-top
 
 test-unit:
-	+OUT=$(BUILD_DIR)/unit dv/run_tests.sh dv/unit_tests.list dv/known_failures.list
+	+OUT=$(BUILD_DIR)/unit dv/run_tests.sh dv/unit_tests.list,dv/polar/unit_tests.list dv/known_failures.list
 
 test-top:
-	+OUT=$(BUILD_DIR)/test dv/run_tests.sh dv/tests.list dv/known_failures.list
+	+OUT=$(BUILD_DIR)/test dv/run_tests.sh dv/tests.list,dv/polar/tests.list dv/known_failures.list
 
 # RTL line and branch coverage and the test plan's cover points, measured under Verilator because
 # the simulator counts no coverage. The long tests run shortened, see dv/coverage/plusargs.list.

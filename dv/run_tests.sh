@@ -9,6 +9,7 @@ run_one() {
   local defines="" files="-f rtl/${build}.f -f dv/tb.f" top=tb_top dut=cal_top
   if [ "$build" = reduced ]; then defines="${SIM_DEFINE}CAL_REDUCED"; fi
   if [ -f "dv/unit/${build}.f" ]; then files="-f dv/unit/${build}.f"; top="tb_${build}"; dut="cal_${build}"; fi
+  if [ -f "dv/polar/${build}.f" ]; then files="-f dv/polar/${build}.f"; top="tb_${build}"; dut="cal_${build}"; fi
   local start=${SIM_RANDOM_START//SEED/$seed} began=$SECONDS
   # shellcheck disable=SC2086
   if timeout "${TEST_TIMEOUT:-1200}" $SIM_RUN $defines $files --top "$top" \
@@ -31,6 +32,7 @@ if [ "${1:-}" = --one ]; then
   exit 0
 fi
 
+# One or more test lists joined by commas, then the known failures
 list=$1
 known=${2:-/dev/null}
 jobs=${JOBS:-$(nproc)}
@@ -39,7 +41,7 @@ mkdir -p "$out"
 : "${SIM_RUN:?SIM_RUN is not set, run through make}"
 
 # Longest first: lines with a slot count, most slots first, then the rest in list order
-grep -Ev '^\s*(#|$)' "$list" \
+tr ',' '\n' <<< "$list" | xargs cat | grep -Ev '^\s*(#|$)' \
   | awk '{ slots = 0; for (i = 4; i <= NF; i++) if ($i ~ /^\+SLOTS=/) slots = substr($i, 8)
            printf "%d\t%d\t%s\n", slots, NR, $0 }' \
   | sort -t $'\t' -k1,1nr -k2,2n | cut -f 3- > "$out/jobs.txt"

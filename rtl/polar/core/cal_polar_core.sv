@@ -1,27 +1,501 @@
 // Polar decoder list decoder core (SCL, L = 8)
+//
+// The schedule hands out rows of f and g work, and every live path runs each row on its 16
+// processing elements: the operands are loaded in one cycle (issue) from the stage memories,
+// from the channel or from the row that is executing, and the elements compute in the next
+// (execute). A row whose child is an information leaf stops the issue until the selection has
+// returned the new list. The row after it then loads through the new slots' parents, so the next
+// node starts three cycles after the leaf LLRs are ready.
 module cal_polar_core (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Decodes from the search
-    input  logic                                dec_valid,
-    output logic                                dec_ready,
-    input  cal_polar_pkg::decode_req_t          dec_req,
+    input  logic                                                         dec_valid,
+    output logic                                                         dec_ready,
+    input  cal_polar_pkg::decode_req_t                                   dec_req,
     input  cal_polar_pkg::code_table_t [cal_polar_pkg::NumTableSets-1:0] tables,
 
     // Channel reads, registered here, data combinational from the channel buffers
-    output logic                                chan_buffer,
-    output logic [cal_polar_pkg::ChanRowW-1:0]  chan_row_a,
-    output logic [cal_polar_pkg::ChanRowW-1:0]  chan_row_b,
+    output logic                                                            chan_buffer,
+    output logic [   cal_polar_pkg::ChanRowW-1:0]                           chan_row_a,
+    output logic [   cal_polar_pkg::ChanRowW-1:0]                           chan_row_b,
     input  logic [cal_polar_pkg::ChanRowLlrs-1:0][cal_polar_pkg::ChanW-1:0] chan_llr_a,
     input  logic [cal_polar_pkg::ChanRowLlrs-1:0][cal_polar_pkg::ChanW-1:0] chan_llr_b,
 
     // Outcome, held until taken
-    output logic                                out_valid,
-    input  logic                                out_ready,
-    output cal_polar_pkg::decode_rsp_t          out_rsp,
+    output logic                       out_valid,
+    input  logic                       out_ready,
+    output cal_polar_pkg::decode_rsp_t out_rsp,
 
-    output logic                                idle
+    output logic idle
 );
+
+  import cal_polar_pkg::*;
+  import cal_polar_core_pkg::*;
+
+  typedef logic [NumPe-1:0][IntW-1:0] row_t;
+
+  typedef enum logic [1:0] {
+    StateIdle,
+    StateRun,
+    StateWinner,
+    StateOut
+  } state_e;
+
+  state_e                                 state;
+
+  // Descriptor
+  logic                                   accept;
+  logic                                   table_set;
+  logic      [  StageW-1:0]               log_n;
+  logic      [      KW-1:0]               info_count;
+  logic      [      AW-1:0]               size_a;
+  logic      [NumRntis-1:0][   RntiW-1:0] rnti;
+  logic      [    CrcW-1:0]               crc_start;
+  logic      [NumRntis-1:0]               rnti_mask;
+  logic                                   paths_init;
+  logic      [  LimitW-1:0]               limit;
+  logic      [InfoIdxW-1:0]               info_k;
+  logic      [InfoIdxW-1:0]               last_k;
+  role_t                                  role;
+
+  // Pipeline
+  logic                                   op_valid;
+  logic                                   op_ready;
+  sched_op_t                              op;
+  logic                                   issue_valid;
+  sched_op_t                              issue_op;
+  logic                                   issue_go;
+  logic                                   issue_blocked;
+  logic                                   exec_valid;
+  sched_op_t                              exec_op;
+  logic                                   flush;
+  logic                                   flush_done;
+  logic      [         1:0]               decide_stage;
+  logic                                   new_list;
+
+  // List
+  logic      [NumPaths-1:0]               live;
+  logic      [NumPaths-1:0]               live_now;
+  logic                                   leaf_pending;
+  logic      [   LeafW-2:0]               leaf_index;
+  logic      [NumPaths-1:0][    IntW-1:0] leaf_llr;
+  logic                                   decide_busy;
+  logic                                   stop_check;
+  logic                                   end_pending;
+
+  // Selection and path state
+  logic                                   sel_in_valid;
+  logic                                   sel_out_valid;
+  logic      [NumPaths-1:0]               sel_out_live;
+  logic      [NumPaths-1:0][   PathW-1:0] sel_out_parent;
+  logic      [NumPaths-1:0]               sel_out_bit;
+  logic      [NumPaths-1:0][ MetricW-1:0] sel_out_metric;
+  logic      [NumPaths-1:0]               pass;
+  logic      [NumPaths-1:0][NumRntis-1:0] rnti_left;
+  logic      [    MaxA-1:0]               winner_payload;
+  logic      [RntiIdxW-1:0]               winner_rnti;
+
+  // Datapath
+  row_t      [NumPaths-1:0]               mem_a;
+  row_t      [NumPaths-1:0]               mem_b;
+  row_t      [NumPaths-1:0]               operand_a;
+  row_t      [NumPaths-1:0]               operand_b;
+  logic      [NumPaths-1:0][   NumPe-1:0] operand_u;
+  logic      [NumPaths-1:0][   NumPe-1:0] load;
+  row_t      [NumPaths-1:0]               result;
+  row_t                                   chan_a;
+  row_t                                   chan_b;
+  logic      [    RowW-1:0]               issue_row_b;
+  logic                                   forward_row;
+  logic                                   forward_a;
+  logic                                   forward_b;
+  logic                                   mem_write;
+
+  // Metrics
+  logic      [NumPaths-1:0][ MetricW-1:0] metric;
+  logic                                   pen_busy;
+  logic                                   crc_fail;
+  logic                                   limit_fail;
+  logic                                   win_start;
+  logic                                   win_valid;
+  logic      [   PathW-1:0]               win_slot;
+  logic      [ MetricW-1:0]               win_metric;
+  logic                                   win_above;
+
+  assign accept = dec_valid && dec_ready;
+  assign dec_ready = rst_n && state == StateIdle;
+  // Idle also waits for the selection and the penalty pipeline to drain, so no step is frozen
+  // inside them when the clock stops
+  assign idle = state == StateIdle && decide_stage == '0 && !pen_busy;
+  assign out_valid = state == StateOut;
+
+  // Schedule
+  cal_polar_sched u_sched (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (accept),
+      .stop    (flush_done),
+      .log_n   (dec_req.log_n),
+      .zero    (tables[table_set].zero),
+      .op_valid(op_valid),
+      .op_ready(op_ready),
+      .op      (op)
+  );
+
+  // Issue: operands of the next row. A stop does not hold the issue, because rows that still
+  // load after it change nothing that the outcome reads, and the load enables then stay off the
+  // metric compares.
+  assign issue_blocked = (exec_valid && exec_op.leaf) || leaf_pending || (decide_busy && !new_list);
+  assign issue_go = state == StateRun && issue_valid && !issue_blocked;
+  assign op_ready = state == StateRun && (!issue_valid || issue_go);
+  assign issue_row_b = issue_op.row + RowW'(issue_op.half);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid <= 1'b0;
+      issue_op    <= '0;
+      chan_row_a  <= '0;
+      chan_row_b  <= '0;
+    end else if (flush_done || accept) begin
+      issue_valid <= 1'b0;
+    end else if (op_valid && op_ready) begin
+      issue_valid <= 1'b1;
+      issue_op    <= op;
+      // The channel rows move only for root rows, so the channel read muxes stay still
+      if (op.root) begin
+        chan_row_a <= ChanRowW'(op.row);
+        chan_row_b <= ChanRowW'(op.row) + ChanRowW'(op.half);
+      end
+    end else if (issue_go) begin
+      issue_valid <= 1'b0;
+    end
+  end
+
+  // The list that loads is the new one in the cycle the selection returns it. We time that cycle
+  // with our own flops, which keeps the selection's out_valid off the operand muxes.
+  assign new_list = decide_stage[1];
+  assign live_now = new_list ? sel_out_live : live;
+
+  for (genvar e = 0; e < NumPe; e++) begin : g_chan
+    assign chan_a[e] = IntW'($signed(chan_llr_a[e]));
+    assign chan_b[e] = IntW'($signed(chan_llr_b[e]));
+  end
+
+  // Forwarding of the executing row into the issuing one
+  assign mem_write   = exec_valid && !exec_op.done && !exec_op.zero && !exec_op.leaf;
+  assign forward_row = mem_write && !issue_op.root && exec_op.stage == issue_op.stage + 1'b1;
+  assign forward_a   = forward_row && (issue_op.stage <= StageW'(4) || exec_op.row == issue_op.row);
+  assign forward_b   = forward_row && (issue_op.stage <= StageW'(4) || exec_op.row == issue_row_b);
+
+  cal_polar_llr_mem u_llr_mem (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (accept),
+      .wr_valid   (mem_write),
+      .wr_stage   (exec_op.stage - 1'b1),
+      .wr_row     (exec_op.row),
+      .wr_path    (live),
+      .wr_data    (result),
+      .copy_valid (new_list),
+      .copy_parent(sel_out_parent),
+      .rd_stage   (issue_op.stage),
+      .rd_row_a   (issue_op.row),
+      .rd_row_b   (issue_row_b),
+      .rd_path    (issue_go && !issue_op.done && !issue_op.root ? live_now : '0),
+      .rd_a       (mem_a),
+      .rd_b       (mem_b)
+  );
+
+  cal_polar_psum u_psum (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (accept),
+      .clear_valid(issue_go && !issue_op.done && !issue_op.right),
+      .clear_stage(issue_op.stage - 1'b1),
+      .copy_valid (new_list),
+      .copy_parent(sel_out_parent),
+      .copy_bit   (sel_out_bit),
+      .leaf_index (leaf_index),
+      .rd_stage   (issue_op.stage - 1'b1),
+      .rd_row     (issue_op.row),
+      .rd_bits    (operand_u)
+  );
+
+  for (genvar p = 0; p < NumPaths; p++) begin : g_path
+    row_t forward_a_row;
+    row_t forward_b_row;
+
+    // A small node reads both halves from the one row that its parent wrote
+    always_comb begin
+      forward_a_row = result[p];
+      forward_b_row = result[p];
+      for (int s = 1; s <= 4; s++) begin
+        if (issue_op.stage == StageW'(s)) begin
+          forward_b_row = '0;
+          for (int e = 0; e < (1 << (s - 1)); e++) begin
+            forward_b_row[e] = result[p][e+(1<<(s-1))];
+          end
+        end
+      end
+    end
+
+    assign operand_a[p] = issue_op.root ? chan_a : forward_a ? forward_a_row : mem_a[p];
+    assign operand_b[p] = issue_op.root ? chan_b : forward_b ? forward_b_row : mem_b[p];
+
+    for (genvar e = 0; e < NumPe; e++) begin : g_load
+      assign load[p][e] = issue_go && !issue_op.done && live_now[p] && ElemW'(e) < issue_op.count;
+    end
+
+    cal_polar_pe u_pe (
+        .clk     (clk),
+        .load    (load[p]),
+        .right_in(issue_op.right),
+        .a_in    (operand_a[p]),
+        .b_in    (operand_b[p]),
+        .u_in    (operand_u[p]),
+        .result  (result[p])
+    );
+  end
+
+  // Execute
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_valid <= 1'b0;
+      exec_op    <= '0;
+    end else begin
+      exec_valid <= issue_go;
+      if (issue_go) begin
+        exec_op <= issue_op;
+      end
+    end
+  end
+
+  cal_polar_metric u_metric (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (accept),
+      .pen_valid  (exec_valid && exec_op.zero),
+      .pen_single (exec_op.stage == StageW'(1)),
+      .pen_count  (exec_op.count),
+      .pen_path   (live),
+      .pen_value  (result),
+      .pen_busy   (pen_busy),
+      .copy_valid (new_list),
+      .copy_metric(sel_out_metric),
+      .metric     (metric),
+      .live       (live),
+      .pass       (pass),
+      .limit      (limit),
+      .crc_fail   (crc_fail),
+      .limit_fail (limit_fail),
+      .win_start  (win_start),
+      .win_valid  (win_valid),
+      .win_slot   (win_slot),
+      .win_metric (win_metric),
+      .win_above  (win_above)
+  );
+
+  // Leaf values, no reset
+  always_ff @(posedge clk) begin
+    if (exec_valid && exec_op.leaf) begin
+      for (int p = 0; p < NumPaths; p++) begin
+        leaf_llr[p] <= result[p][0];
+      end
+      leaf_index <= exec_op.leaf_index[LeafW-2:0];
+    end
+  end
+
+  // Decision step
+  assign sel_in_valid = state == StateRun && leaf_pending && !pen_busy;
+
+  cal_polar_select u_select (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (sel_in_valid),
+      .in_live   (live),
+      .in_metric (metric),
+      .in_llr    (leaf_llr),
+      .out_valid (sel_out_valid),
+      .out_live  (sel_out_live),
+      .out_parent(sel_out_parent),
+      .out_bit   (sel_out_bit),
+      .out_metric(sel_out_metric)
+  );
+
+  // Role of the information bit being decided, steady from the selection's input to the update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      role <= '0;
+    end else if (info_k < InfoIdxW'(MaxK)) begin
+      role <= tables[table_set].role[info_k];
+    end
+  end
+
+  cal_polar_paths u_paths (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init          (paths_init),
+      .a             (size_a),
+      .crc_start     (crc_start),
+      .rnti          (rnti),
+      .rnti_mask     (rnti_mask),
+      .update        (sel_out_valid),
+      .upd_live      (sel_out_live),
+      .upd_parent    (sel_out_parent),
+      .upd_bit       (sel_out_bit),
+      .upd_role      (role),
+      .pass          (pass),
+      .mask          (rnti_left),
+      .winner        (win_slot),
+      .winner_payload(winner_payload),
+      .winner_rnti   (winner_rnti)
+  );
+
+  // Stops after a decision step, checked on the state it left
+  assign flush = state == StateRun && stop_check && (crc_fail || limit_fail);
+
+  // The schedule and the issue stage are cleared a cycle after a stop, while the outcome is
+  // already held
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_done   <= 1'b0;
+      decide_stage <= '0;
+    end else begin
+      flush_done   <= flush;
+      decide_stage <= {decide_stage[0], sel_in_valid};
+    end
+  end
+  assign win_start = state == StateRun && end_pending && !pen_busy && !stop_check;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state        <= StateIdle;
+      table_set    <= 1'b0;
+      chan_buffer  <= 1'b0;
+      log_n        <= '0;
+      info_count   <= '0;
+      size_a       <= '0;
+      rnti         <= '0;
+      crc_start    <= '0;
+      rnti_mask    <= '0;
+      paths_init   <= 1'b0;
+      limit        <= '0;
+      info_k       <= '0;
+      last_k       <= '0;
+      live         <= '0;
+      leaf_pending <= 1'b0;
+      decide_busy  <= 1'b0;
+      stop_check   <= 1'b0;
+      end_pending  <= 1'b0;
+      out_rsp      <= '0;
+    end else begin
+      // The path state starts a cycle late, from our copy of the descriptor
+      paths_init <= accept;
+
+      case (state)
+        StateIdle: begin
+          if (accept) begin
+            state        <= StateRun;
+            table_set    <= dec_req.table_set;
+            chan_buffer  <= dec_req.chan_buffer;
+            log_n        <= dec_req.log_n;
+            info_count   <= dec_req.k;
+            size_a       <= dec_req.a;
+            rnti         <= dec_req.rnti;
+            crc_start    <= dec_req.crc_start;
+            rnti_mask    <= dec_req.rnti_mask;
+            limit        <= dec_req.metric_limit;
+            info_k       <= '0;
+            last_k       <= '0;
+            live         <= NumPaths'(1);
+            leaf_pending <= 1'b0;
+            decide_busy  <= 1'b0;
+            stop_check   <= 1'b0;
+            end_pending  <= 1'b0;
+          end
+        end
+
+        StateRun: begin
+          if (exec_valid && exec_op.leaf) begin
+            leaf_pending <= 1'b1;
+          end else if (sel_in_valid) begin
+            leaf_pending <= 1'b0;
+          end
+          if (sel_in_valid) begin
+            decide_busy <= 1'b1;
+          end else if (sel_out_valid) begin
+            decide_busy <= 1'b0;
+          end
+          stop_check <= sel_out_valid;
+          if (sel_out_valid) begin
+            live   <= sel_out_live;
+            last_k <= info_k;
+            info_k <= info_k + 1'b1;
+          end
+          if (exec_valid && exec_op.done) begin
+            end_pending <= 1'b1;
+          end
+
+          if (flush) begin
+            state            <= StateOut;
+            out_rsp          <= '0;
+            out_rsp.end_kind <= crc_fail ? EndCrcStop : EndMetricStop;
+            out_rsp.stop_bit <= last_k;
+          end else if (win_start) begin
+            state <= StateWinner;
+          end
+        end
+
+        StateWinner: begin
+          end_pending <= 1'b0;
+          if (win_valid) begin
+            state            <= StateOut;
+            out_rsp          <= '0;
+            out_rsp.stop_bit <= InfoIdxW'(info_count);
+            if (win_above) begin
+              out_rsp.end_kind <= EndMetricStop;
+            end else begin
+              out_rsp.end_kind   <= EndFound;
+              out_rsp.rnti_index <= winner_rnti;
+              out_rsp.metric     <= win_metric;
+              out_rsp.payload    <= winner_payload;
+            end
+          end
+        end
+
+        StateOut: begin
+          if (out_ready) begin
+            state <= StateIdle;
+          end
+        end
+
+        default: state <= StateIdle;
+      endcase
+    end
+  end
+
+  // Assertions
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+      out_rsp
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) state != StateIdle |-> (live & (live + 1'b1)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) state == StateRun |-> live != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) sel_out_valid |-> $countones(
+      sel_out_live
+  ) <= NumPaths);
+  assert property (@(posedge clk) disable iff (!rst_n) sel_out_valid |-> $countones(
+      sel_out_live
+  ) <= 2 * $countones(
+      live
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) sel_in_valid |=> !sel_in_valid ##1 !sel_in_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) sel_in_valid |-> ##2 sel_out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) sel_out_valid |-> decide_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) new_list == sel_out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) issue_go && issue_op.root |-> issue_op.stage == log_n);
+  assert property (@(posedge clk) disable iff (!rst_n) sel_out_valid |-> !exec_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) stop_check |-> info_k <= InfoIdxW'(info_count));
 
 endmodule

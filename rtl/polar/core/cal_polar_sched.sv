@@ -1,0 +1,141 @@
+// Polar decoder successive-cancellation schedule
+//
+// We walk the tree depth first, left child first, and hand out one row of f or g work per
+// advance. A child that is a zero node gets only its penalty pass and is not descended into. A
+// finished node returns to the nearest ancestor whose right child is still to do, found from the
+// trailing ones of its heap index. The walk depends on the code alone, so it runs ahead of the
+// datapath and waits only for op_ready.
+module cal_polar_sched (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                  start,
+    input logic                                  stop,
+    input logic [cal_polar_core_pkg::StageW-1:0] log_n,
+    input logic [   cal_polar_pkg::NodeMapW-1:0] zero,
+
+    output logic                          op_valid,
+    input  logic                          op_ready,
+    output cal_polar_core_pkg::sched_op_t op
+);
+
+  import cal_polar_pkg::*;
+  import cal_polar_core_pkg::*;
+
+  localparam int unsigned TrailW = $clog2(HeapW + 1);
+
+  logic              walking;
+  logic              ending;
+  logic [ HeapW-1:0] heap;
+  logic [StageW-1:0] stage;
+  logic              right;
+  logic [  RowW-1:0] row;
+  logic [StageW-1:0] root_stage;
+  logic [ HeapW-1:0] root_heap;
+
+  logic [       1:0] child_zero;
+  logic              zero_child;
+  logic [ HalfW-1:0] half;
+  logic              last;
+  logic              advance;
+  logic [TrailW-1:0] trailing;
+  logic [ HeapW-1:0] ancestor;
+  logic              tree_done;
+
+  // Children of the current node
+  assign child_zero = zero[{heap[MaxLogN-1:0], 1'b0}+:2];
+  assign zero_child = right ? child_zero[1] : child_zero[0];
+  assign half = (stage >= StageW'(5)) ? HalfW'(1) << (stage - StageW'(5)) : HalfW'(1);
+  assign last = {1'b0, row} == half - HalfW'(1);
+
+  always_comb begin
+    op = '0;
+    op.done = ending;
+    op.right = right;
+    op.zero = zero_child;
+    op.leaf = stage == StageW'(1) && !zero_child;
+    op.root = stage == root_stage;
+    op.stage = stage;
+    op.row = row;
+    op.last = last;
+    op.half = half;
+    op.count = (stage >= StageW'(5)) ? ElemW'(NumPe) : ElemW'(1) << (stage - StageW'(1));
+    op.leaf_index = {heap[LeafW-2:0], right};
+    if (ending) begin
+      op.zero = 1'b0;
+      op.leaf = 1'b0;
+      op.root = 1'b0;
+    end
+  end
+
+  assign op_valid = walking || ending;
+  assign advance  = op_valid && op_ready;
+
+  // Return point of a finished node
+  always_comb begin
+    trailing = '0;
+    for (int b = 0; b < HeapW; b++) begin
+      if (heap[b] && trailing == TrailW'(b)) begin
+        trailing = TrailW'(b + 1);
+      end
+    end
+  end
+  assign ancestor  = heap >> trailing;
+  assign tree_done = ancestor <= root_heap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walking    <= 1'b0;
+      ending     <= 1'b0;
+      heap       <= '0;
+      stage      <= '0;
+      right      <= 1'b0;
+      row        <= '0;
+      root_stage <= '0;
+      root_heap  <= '0;
+    end else if (stop) begin
+      walking <= 1'b0;
+      ending  <= 1'b0;
+    end else if (start) begin
+      walking    <= 1'b1;
+      ending     <= 1'b0;
+      heap       <= HeapW'(1) << (StageW'(MaxLogN) - log_n);
+      stage      <= log_n;
+      right      <= 1'b0;
+      row        <= '0;
+      root_stage <= log_n;
+      root_heap  <= HeapW'(1) << (StageW'(MaxLogN) - log_n);
+    end else if (advance) begin
+      if (ending) begin
+        ending <= 1'b0;
+      end else if (!last) begin
+        row <= row + 1'b1;
+      end else begin
+        row <= '0;
+        if (!zero_child && stage != StageW'(1)) begin
+          // Descend into the child
+          heap  <= {heap[HeapW-2:0], right};
+          stage <= stage - 1'b1;
+          right <= 1'b0;
+        end else if (!right) begin
+          right <= 1'b1;
+        end else if (tree_done) begin
+          walking <= 1'b0;
+          ending  <= 1'b1;
+        end else begin
+          // Right child of the first ancestor that is a left child
+          heap  <= ancestor >> 1;
+          stage <= stage + StageW'(trailing) + 1'b1;
+          right <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Assertions
+  assert property (@(posedge clk) disable iff (!rst_n) walking |-> stage >= StageW'(1));
+  assert property (@(posedge clk) disable iff (!rst_n) walking |-> stage <= root_stage);
+  assert property (@(posedge clk) disable iff (!rst_n) walking |-> heap < HeapW'(MaxN));
+  assert property (@(posedge clk) disable iff (!rst_n) !(walking && ending));
+
+endmodule

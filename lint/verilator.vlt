@@ -11,3 +11,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/cal_regs_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cal_pkg.sv" -match "*pack_job_reduced*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cal_pkg.sv" -match "*'info'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cal_regs_pkg.sv" -match "*'addr'*"
+// The core's execute stage keeps the whole row record of its schedule, and the core leaves the RNTI masks to the paths unit
+lint_off -rule UNUSEDSIGNAL -file "*rtl/polar/core/cal_polar_core.sv" -match "*'exec_op'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/polar/core/cal_polar_core.sv" -match "*'rnti_left'*"

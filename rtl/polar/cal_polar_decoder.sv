@@ -1,4 +1,9 @@
 // CRC-aided list polar decoder with DCI-size blind search
+//
+// The intake, the search with rate recovery, and the core each run behind their own clock gate,
+// while the response entries and the registers run on the free clock. Every valid and ready that
+// leaves a gated unit is masked with that unit's enable, so no handshake completes on a side whose
+// clock is stopped.
 module cal_polar_decoder #(
     parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
     parameter type req_t = cal_polar_pkg::req_t,
@@ -41,5 +46,360 @@ module cal_polar_decoder #(
     output logic                                    irq,
     output logic [cal_polar_pkg::NumGatedUnits-1:0] unit_clk_en
 );
+
+  import cal_polar_pkg::*;
+
+  // Reset and clocks
+  logic                     rst_n_sync;
+  logic                     out_of_reset;
+  logic [NumGatedUnits-1:0] power_enable;
+  logic [NumGatedUnits-1:0] gated_clk;
+
+  cal_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .test_mode (test_mode),
+      .rst_n_sync(rst_n_sync)
+  );
+
+  // No port takes or offers a transfer while the pin or its synchronized copy holds reset
+  assign out_of_reset = rst_n && rst_n_sync;
+
+  for (genvar unit = 0; unit < NumGatedUnits; unit++) begin : g_gate
+    cal_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (power_enable[unit]),
+        .test_enable(test_mode),
+        .gated_clk  (gated_clk[unit])
+    );
+  end
+
+  assign unit_clk_en = power_enable | {NumGatedUnits{test_mode}};
+
+  // Intake outputs
+  logic                                        intake_req_ready;
+  logic                                        intake_llr_tready;
+  logic                                        job_valid;
+  req_t                                        job_req;
+  status_e                                     job_status;
+  logic                                        job_buffer;
+  logic        [JobBufferWidth-1:0]            jb_rdata;
+  logic                                        intake_ev_job;
+  logic                                        intake_ev_req_error;
+  logic                                        intake_ev_llr_error;
+  logic                                        intake_ev_id_discard;
+  logic                                        intake_idle;
+
+  // Search and rate recovery outputs
+  logic                                        job_ready;
+  logic                                        release_valid;
+  logic                                        release_buffer;
+  logic                                        rate_valid;
+  logic                                        rate_ready;
+  rate_req_t                                   rate_req;
+  logic                                        rate_done;
+  logic                                        dec_valid;
+  decode_req_t                                 dec_req;
+  code_table_t [  NumTableSets-1:0]            tables;
+  logic                                        out_ready;
+  logic                                        alloc_valid;
+  logic                                        fill_valid;
+  logic                                        fill_entry;
+  rsp_t                                        fill_rsp;
+  logic                                        search_ev_decode;
+  logic                                        search_ev_found;
+  logic                                        search_ev_crc_stop;
+  logic                                        search_ev_metric_stop;
+  logic        [        SizeIdxW:0]            search_ev_sizes_skipped;
+  logic                                        search_idle;
+  logic                                        jb_read;
+  logic                                        jb_buffer;
+  logic        [         BeatW-1:0]            jb_addr;
+  logic        [   ChanRowLlrs-1:0][ChanW-1:0] chan_llr_a;
+  logic        [   ChanRowLlrs-1:0][ChanW-1:0] chan_llr_b;
+  logic                                        rate_idle;
+
+  // Core outputs
+  logic                                        dec_ready;
+  logic                                        chan_buffer;
+  logic        [      ChanRowW-1:0]            chan_row_a;
+  logic        [      ChanRowW-1:0]            chan_row_b;
+  logic                                        out_valid;
+  decode_rsp_t                                 out_rsp;
+  logic                                        core_idle;
+
+  // Output entry outputs
+  logic                                        alloc_ready;
+  logic                                        alloc_entry;
+  logic                                        entries_rsp_valid;
+  logic                                        output_idle;
+
+  // Clock enables. A unit is clocked while it has work or an input for it is valid. The terms
+  // use the raw outputs of the other gated units: a stopped unit is idle and offers nothing, and
+  // masked terms would close a loop through the enables.
+  logic                                        intake_busy;
+  logic                                        intake_enable;
+  logic                                        search_enable;
+  logic                                        core_enable;
+  logic                                        in_reset;
+
+  assign intake_busy = !intake_idle;
+  assign intake_enable = intake_busy || req_valid || llr_tvalid || jb_read || release_valid;
+  assign search_enable = !search_idle || !rate_idle || job_valid || out_valid;
+  assign core_enable = !core_idle || dec_valid;
+
+  // Every unit is also clocked while the synchronized reset is low. The flops are reset
+  // asynchronously, but a simulation that starts from random state sees no falling edge on a reset
+  // that starts low, and then only a clock edge applies the reset.
+  assign in_reset = !rst_n_sync;
+
+  always_comb begin
+    power_enable = '0;
+    power_enable[UnitIntake] = intake_enable || in_reset;
+    power_enable[UnitSearch] = search_enable || in_reset;
+    power_enable[UnitCore] = core_enable || in_reset;
+  end
+
+  // Handshakes between domains, each masked with the enable of the unit it leaves. A job and the
+  // registered intake events imply a busy intake, so they are masked with that flop term alone,
+  // which keeps the request and LLR ports off the paths into the search and the counters.
+  logic job_valid_masked;
+  logic job_ready_masked;
+  logic release_valid_masked;
+  logic jb_read_masked;
+  logic dec_valid_masked;
+  logic dec_ready_masked;
+  logic out_valid_masked;
+  logic out_ready_masked;
+  logic alloc_valid_masked;
+  logic fill_valid_masked;
+
+  assign job_valid_masked = job_valid && intake_busy;
+  assign job_ready_masked = job_ready && search_enable;
+  assign release_valid_masked = release_valid && search_enable;
+  assign jb_read_masked = jb_read && search_enable;
+  assign dec_valid_masked = dec_valid && search_enable;
+  assign dec_ready_masked = dec_ready && core_enable;
+  assign out_valid_masked = out_valid && core_enable;
+  assign out_ready_masked = out_ready && search_enable;
+  assign alloc_valid_masked = alloc_valid && search_enable;
+  assign fill_valid_masked = fill_valid && search_enable;
+
+  assign req_ready = intake_req_ready && intake_enable && out_of_reset;
+  assign llr_tready = intake_llr_tready && intake_enable && out_of_reset;
+  assign rsp_valid = entries_rsp_valid && out_of_reset;
+
+  // Intake
+  cal_polar_intake #(
+      .req_t(req_t)
+  ) u_intake (
+      .clk           (gated_clk[UnitIntake]),
+      .rst_n         (rst_n_sync),
+      .req_valid     (req_valid),
+      .req_ready     (intake_req_ready),
+      .req           (req),
+      .llr_tvalid    (llr_tvalid),
+      .llr_tready    (intake_llr_tready),
+      .llr_tdata     (llr_tdata),
+      .llr_tkeep     (llr_tkeep),
+      .llr_tlast     (llr_tlast),
+      .llr_tuser     (llr_tuser),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready_masked),
+      .job_req       (job_req),
+      .job_status    (job_status),
+      .job_buffer    (job_buffer),
+      .release_valid (release_valid_masked),
+      .release_buffer(release_buffer),
+      .jb_read       (jb_read_masked),
+      .jb_buffer     (jb_buffer),
+      .jb_addr       (jb_addr),
+      .jb_rdata      (jb_rdata),
+      .ev_job        (intake_ev_job),
+      .ev_req_error  (intake_ev_req_error),
+      .ev_llr_error  (intake_ev_llr_error),
+      .ev_id_discard (intake_ev_id_discard),
+      .idle          (intake_idle)
+  );
+
+  // Search and code set-up
+  cal_polar_search #(
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+  ) u_search (
+      .clk             (gated_clk[UnitSearch]),
+      .rst_n           (rst_n_sync),
+      .job_valid       (job_valid_masked),
+      .job_ready       (job_ready),
+      .job_req         (job_req),
+      .job_status      (job_status),
+      .job_buffer      (job_buffer),
+      .release_valid   (release_valid),
+      .release_buffer  (release_buffer),
+      .rate_valid      (rate_valid),
+      .rate_ready      (rate_ready),
+      .rate_req        (rate_req),
+      .rate_done       (rate_done),
+      .dec_valid       (dec_valid),
+      .dec_ready       (dec_ready_masked),
+      .dec_req         (dec_req),
+      .tables          (tables),
+      .out_valid       (out_valid_masked),
+      .out_ready       (out_ready),
+      .out_rsp         (out_rsp),
+      .alloc_valid     (alloc_valid),
+      .alloc_ready     (alloc_ready),
+      .alloc_entry     (alloc_entry),
+      .fill_valid      (fill_valid),
+      .fill_entry      (fill_entry),
+      .fill_rsp        (fill_rsp),
+      .ev_decode       (search_ev_decode),
+      .ev_found        (search_ev_found),
+      .ev_crc_stop     (search_ev_crc_stop),
+      .ev_metric_stop  (search_ev_metric_stop),
+      .ev_sizes_skipped(search_ev_sizes_skipped),
+      .idle            (search_idle)
+  );
+
+  // Rate recovery, clocked with the search
+  cal_polar_rate u_rate (
+      .clk        (gated_clk[UnitSearch]),
+      .rst_n      (rst_n_sync),
+      .rate_valid (rate_valid),
+      .rate_ready (rate_ready),
+      .rate_req   (rate_req),
+      .rate_done  (rate_done),
+      .jb_read    (jb_read),
+      .jb_buffer  (jb_buffer),
+      .jb_addr    (jb_addr),
+      .jb_rdata   (jb_rdata),
+      .chan_buffer(chan_buffer),
+      .chan_row_a (chan_row_a),
+      .chan_row_b (chan_row_b),
+      .chan_llr_a (chan_llr_a),
+      .chan_llr_b (chan_llr_b),
+      .idle       (rate_idle)
+  );
+
+  // List decoder core
+  cal_polar_core u_core (
+      .clk        (gated_clk[UnitCore]),
+      .rst_n      (rst_n_sync),
+      .dec_valid  (dec_valid_masked),
+      .dec_ready  (dec_ready),
+      .dec_req    (dec_req),
+      .tables     (tables),
+      .chan_buffer(chan_buffer),
+      .chan_row_a (chan_row_a),
+      .chan_row_b (chan_row_b),
+      .chan_llr_a (chan_llr_a),
+      .chan_llr_b (chan_llr_b),
+      .out_valid  (out_valid),
+      .out_ready  (out_ready_masked),
+      .out_rsp    (out_rsp),
+      .idle       (core_idle)
+  );
+
+  // Response entries, on the free clock
+  cal_polar_output #(
+      .rsp_t(rsp_t)
+  ) u_output (
+      .clk        (clk),
+      .rst_n      (rst_n_sync),
+      .alloc_valid(alloc_valid_masked),
+      .alloc_ready(alloc_ready),
+      .alloc_entry(alloc_entry),
+      .fill_valid (fill_valid_masked),
+      .fill_entry (fill_entry),
+      .fill_rsp   (fill_rsp),
+      .rsp_valid  (entries_rsp_valid),
+      .rsp_ready  (rsp_ready),
+      .rsp        (rsp),
+      .idle       (output_idle)
+  );
+
+  // Events, each pulse masked with the enable of the unit it comes from
+  events_t events;
+
+  always_comb begin
+    events = '0;
+    events.job = intake_ev_job && intake_enable;
+    events.req_error = intake_ev_req_error && intake_busy;
+    events.llr_error = intake_ev_llr_error && intake_busy;
+    events.id_discard = intake_ev_id_discard && intake_busy;
+    events.decode = search_ev_decode && search_enable;
+    events.found = search_ev_found && search_enable;
+    events.crc_stop = search_ev_crc_stop && search_enable;
+    events.metric_stop = search_ev_metric_stop && search_enable;
+    events.sizes_skipped = search_enable ? search_ev_sizes_skipped : '0;
+  end
+
+  // Registers, on the free clock
+  logic regs_pready;
+  logic status_idle;
+
+  assign status_idle = intake_idle && search_idle && rate_idle && core_idle && output_idle;
+
+  cal_polar_regs u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .paddr             (paddr),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (regs_pready),
+      .pslverr           (pslverr),
+      .events            (events),
+      .status_idle       (status_idle),
+      .status_core_busy  (!core_idle),
+      .status_rsp_pending(rsp_valid),
+      .irq               (irq)
+  );
+
+  assign pready = regs_pready && out_of_reset;
+
+  logic unused_cfg;
+
+  assign unused_cfg = ^Cfg;
+
+`ifndef SYNTHESIS
+  // Port handshakes
+  assert property (@(posedge clk) disable iff (!rst_n_sync) rsp_valid && !rsp_ready |=> rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sync) rsp_valid && !rsp_ready |=> $stable(
+      rsp
+  ));
+
+  // Nothing crosses a domain from or into a stopped unit
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+                   job_valid_masked && job_ready_masked |-> intake_enable && search_enable);
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+                   dec_valid_masked && dec_ready_masked |-> search_enable && core_enable);
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+                   out_valid_masked && out_ready_masked |-> search_enable && core_enable);
+  assert property (@(posedge clk) disable iff (!rst_n_sync) jb_read_masked |-> intake_enable);
+  assert property (@(posedge clk) disable iff (!rst_n_sync) release_valid_masked |-> intake_enable);
+
+  // A stopped unit is idle and offers nothing
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+                   !intake_enable |-> !job_valid && intake_idle);
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+                   !search_enable |-> !dec_valid && !jb_read && !release_valid && !alloc_valid
+                   && !fill_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sync) !core_enable |-> !out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+                   job_valid || intake_ev_req_error || intake_ev_llr_error || intake_ev_id_discard
+                   |-> intake_busy);
+
+  // Nothing is taken or offered in reset
+  assert property (@(posedge clk) !out_of_reset |-> !req_ready && !llr_tready && !rsp_valid
+                   && !pready);
+  assert property (@(posedge clk) disable iff (!rst_n_sync) !$isunknown(
+      {req_ready, llr_tready, rsp_valid, pready, irq, unit_clk_en}
+  ));
+`endif
 
 endmodule

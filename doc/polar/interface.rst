@@ -548,6 +548,7 @@ Clock enables
 -------------
 
 Bit *u* of ``unit_clk_en`` is high in every cycle in which unit *u* is clocked. With ``test_mode``
-low a unit is clocked only while it has work or an input for it is valid. With no request, packet
-or response in flight all three bits are low, and only the registers and the response entries are
-clocked.
+low a unit is clocked only while it has work, an input for it is valid or the synchronized reset is
+low. Every unit is clocked during reset, so that its flops take their reset values whatever state
+they powered up in. With no request, packet or response in flight all three bits are low, and only
+the registers and the response entries are clocked.

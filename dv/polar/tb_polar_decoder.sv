@@ -1,0 +1,301 @@
+// Top-level testbench of the polar decoder
+`timescale 1ns / 1ps
+
+module tb_polar_decoder;
+  import cal_polar_pkg::*;
+  import cal_polar_tb_pkg::*;
+
+  logic                                clk;
+  logic                                rst_n;
+  logic                                test_mode;
+  logic            [     ApbAddrW-1:0] paddr;
+  logic                                psel;
+  logic                                penable;
+  logic                                pwrite;
+  logic            [             31:0] pwdata;
+  logic            [              3:0] pstrb;
+  logic            [              2:0] pprot;
+  logic            [             31:0] prdata;
+  logic                                pready;
+  logic                                pslverr;
+  logic                                req_valid;
+  logic                                req_ready;
+  req_t                                req;
+  logic                                llr_tvalid;
+  logic                                llr_tready;
+  logic            [             63:0] llr_tdata;
+  logic            [              7:0] llr_tkeep;
+  logic                                llr_tlast;
+  logic            [             15:0] llr_tuser;
+  logic                                rsp_valid;
+  logic                                rsp_ready;
+  rsp_t                                rsp;
+  logic                                irq;
+  logic            [NumGatedUnits-1:0] unit_clk_en;
+  longint unsigned                     cycle;
+
+  // Clock, 2.353 ns
+  initial clk = 1'b0;
+  always begin
+    #1.176 clk = 1'b1;
+    #1.177 clk = 1'b0;
+  end
+
+  cal_polar_decoder u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .test_mode  (test_mode),
+      .paddr      (paddr),
+      .psel       (psel),
+      .penable    (penable),
+      .pwrite     (pwrite),
+      .pwdata     (pwdata),
+      .pstrb      (pstrb),
+      .pprot      (pprot),
+      .prdata     (prdata),
+      .pready     (pready),
+      .pslverr    (pslverr),
+      .req_valid  (req_valid),
+      .req_ready  (req_ready),
+      .req        (req),
+      .llr_tvalid (llr_tvalid),
+      .llr_tready (llr_tready),
+      .llr_tdata  (llr_tdata),
+      .llr_tkeep  (llr_tkeep),
+      .llr_tlast  (llr_tlast),
+      .llr_tuser  (llr_tuser),
+      .rsp_valid  (rsp_valid),
+      .rsp_ready  (rsp_ready),
+      .rsp        (rsp),
+      .irq        (irq),
+      .unit_clk_en(unit_clk_en)
+  );
+
+  // Bus-functional models
+
+  cal_polar_tb_apb u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  cal_polar_tb_req u_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cycle    (cycle),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req      (req)
+  );
+
+  cal_polar_tb_llr u_llr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cycle     (cycle),
+      .llr_tvalid(llr_tvalid),
+      .llr_tready(llr_tready),
+      .llr_tdata (llr_tdata),
+      .llr_tkeep (llr_tkeep),
+      .llr_tlast (llr_tlast),
+      .llr_tuser (llr_tuser)
+  );
+
+  cal_polar_tb_rsp u_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cycle    (cycle),
+      .rsp_valid(rsp_valid),
+      .rsp_ready(rsp_ready),
+      .rsp      (rsp)
+  );
+
+  cal_polar_tb_scoreboard u_sb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cycle      (cycle),
+      .rsp_valid  (rsp_valid),
+      .rsp_ready  (rsp_ready),
+      .rsp        (rsp),
+      .unit_clk_en(unit_clk_en)
+  );
+
+  // Checks and verdict
+
+  string test_name;
+  int unsigned reset_port_errors;
+  int unsigned unknown_port_errors;
+  bit reset_seen;
+  int unsigned model_disagreements;
+  bit [NumIrqs-1:0] irq_enable_shadow;
+  bit [NumIrqs-1:0] irq_known_set;
+  int unsigned irq_errors;
+  int unsigned idle_errors;
+  int unsigned status_idle_reads;
+  longint unsigned outstanding;
+  longint unsigned accept_stamps[$];
+  longint unsigned irq_cleared_at[NumIrqs];
+  bit trace;
+  logic [NumGatedUnits-1:0] trace_enables;
+  longint unsigned test_start_cycle;
+  longint unsigned watchdog_limit = 200000;
+  int unsigned checks_passed;
+  int unsigned checks_failed;
+  int unsigned messages_left = 40;
+  bit finished;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      checks_passed++;
+    end else begin
+      checks_failed++;
+      if (messages_left > 0) begin
+        messages_left--;
+        $display("[%0d] CHECK FAILED: %s", cycle, what);
+      end
+    end
+  endfunction
+
+  function automatic void note(string what);
+    $display("[%0d] %s", cycle, what);
+  endfunction
+
+  function automatic void close_test(string reason);
+    int unsigned failed;
+    if (finished) return;
+    finished = 1'b1;
+    if (reason != "") begin
+      checks_failed++;
+      $display("[%0d] FAILED: %s", cycle, reason);
+      $display("  req_valid %b req_ready %b llr_tvalid %b llr_tready %b rsp_valid %b rsp_ready %b",
+               req_valid, req_ready, llr_tvalid, llr_tready, rsp_valid, rsp_ready);
+      $display("  unit_clk_en %b, %0d responses outstanding, %0d requests and %0d beats unsent",
+               unit_clk_en, u_sb.expected.size(), u_req.waiting(), u_llr.waiting());
+    end
+    check(u_sb.unexpected == 0, $sformatf("%0d responses with no job", u_sb.unexpected));
+    check(u_rsp.hold_errors == 0, $sformatf(
+          "%0d responses changed or dropped before rsp_ready", u_rsp.hold_errors));
+    check(u_rsp.reset_errors == 0, $sformatf(
+          "rsp_valid high in %0d reset cycles", u_rsp.reset_errors));
+    check(u_rsp.unknown_errors == 0, $sformatf(
+          "%0d cycles with an unknown response", u_rsp.unknown_errors));
+    check(reset_port_errors == 0, $sformatf(
+          "ready or pready high in %0d reset cycles", reset_port_errors));
+    check(unknown_port_errors == 0, $sformatf(
+          "%0d cycles with unknown control outputs", unknown_port_errors));
+    check(u_apb.wait_states == 0, $sformatf("%0d APB wait states", u_apb.wait_states));
+    check(irq_errors == 0, $sformatf("irq wrong in %0d cycles", irq_errors));
+    check(idle_errors == 0, $sformatf(
+          "STATUS.idle read 1 with requests unanswered %0d times", idle_errors));
+    check(model_disagreements == 0, $sformatf(
+          "%0d jobs where ref_job and the search rules disagree", model_disagreements));
+    failed = checks_failed + u_sb.mismatched;
+    $display("%s: %0d responses matched, %0d mismatched, %0d APB accesses, %0d cycles", test_name,
+             u_sb.matched, u_sb.mismatched, u_apb.accesses, cycle - test_start_cycle);
+    $display("%0d passed, %0d failed", checks_passed + u_sb.matched, failed);
+    if (failed != 0) $fatal(1, "%s failed", test_name);
+    $finish;
+  endfunction
+
+  // Port rules in and out of reset
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen = 1'b1;
+      if (req_ready !== 1'b0 || llr_tready !== 1'b0 || pready !== 1'b0) reset_port_errors++;
+    end else if (reset_seen && $isunknown(
+            {req_ready, llr_tready, rsp_valid, pready, irq, unit_clk_en}
+        )) begin
+      unknown_port_errors++;
+    end
+    if (trace && rst_n) begin
+      if (req_valid && req_ready) note($sformatf("request 0x%04h accepted", req.job_id));
+      if (llr_tvalid && llr_tready && llr_tlast) note($sformatf("last beat of 0x%04h", llr_tuser));
+      if (rsp_valid && rsp_ready) note($sformatf("response %s", rsp_text(rsp)));
+      if (unit_clk_en !== trace_enables) note($sformatf("unit_clk_en %b", unit_clk_en));
+    end
+    trace_enables = unit_clk_en;
+    watch_irq_and_idle();
+    if (!finished && cycle - test_start_cycle > watchdog_limit)
+      close_test($sformatf("watchdog, %0d cycles", watchdog_limit));
+    cycle++;
+  end
+
+  // Interrupt and STATUS.idle seen from the ports. An error event comes no earlier than the
+  // acceptance of its request, so an error response whose request was accepted after the last
+  // W1C write of its bit shows that bit set. irq must be high while such a bit is enabled and low
+  // while no bit is enabled. A STATUS read with idle set must find every accepted request
+  // answered, counting a response taken in the same cycle as answered.
+
+  function automatic void watch_irq_and_idle();
+    bit taken;
+    if (!rst_n) begin
+      irq_enable_shadow = '0;
+      irq_known_set = '0;
+      outstanding = 0;
+      accept_stamps.delete();
+      return;
+    end
+    if (!reset_seen) return;
+    if (((irq_known_set & irq_enable_shadow) != 0 && irq !== 1'b1) ||
+        (irq_enable_shadow == 0 && irq !== 1'b0)) begin
+      if (irq_errors++ < 4)
+        note($sformatf(
+             "irq %b with IRQ_ENABLE %b and IRQ_STATUS bits %b known set",
+             irq,
+             irq_enable_shadow,
+             irq_known_set
+             ));
+    end
+    taken = rsp_valid && rsp_ready;
+    if (psel && penable && pready && !pwrite && !pslverr && paddr == RegStatus && prdata[0]) begin
+      status_idle_reads++;
+      if (outstanding > (taken ? 1 : 0)) idle_errors++;
+    end
+    if (taken) begin
+      longint unsigned accepted_at = accept_stamps.size() != 0 ? accept_stamps.pop_front() : 0;
+      for (int b = 0; b < NumIrqs; b++)
+      if (rsp.status == (b == IrqReqError ? StatusReqError : StatusLlrError) &&
+            accepted_at >= irq_cleared_at[b])
+        irq_known_set[b] = 1'b1;
+    end
+    if (psel && penable && pready && pwrite && !pslverr) begin
+      if (paddr == RegIrqEnable) irq_enable_shadow = pwdata[NumIrqs-1:0];
+      if (paddr == RegIrqStatus)
+        for (int b = 0; b < NumIrqs; b++)
+        if (pwdata[b]) begin
+          irq_known_set[b]  = 1'b0;
+          irq_cleared_at[b] = cycle;
+        end
+    end
+    if (req_valid && req_ready) begin
+      outstanding++;
+      accept_stamps.push_back(cycle);
+    end
+    if (taken && outstanding != 0) outstanding--;
+  endfunction
+
+  `include "tb_polar_decoder_model.svh"
+  `include "tb_polar_decoder_tasks.svh"
+  `include "tb_polar_decoder_tests.svh"
+
+  initial begin
+    int unsigned limit;
+    test_mode = 1'b0;
+    rst_n = 1'b1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "directed";
+    if ($value$plusargs("WATCHDOG=%d", limit)) watchdog_limit = limit;
+    trace = $test$plusargs("TRACE");
+    run_test(test_name);
+    close_test("");
+  end
+
+endmodule

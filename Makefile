@@ -3,12 +3,15 @@ include tools/tools.mk
 include syn/asap7.mk
 
 BUILDS := flagship reduced
+# Tops checked by lint, elaboration and synthesis: both planner builds and the polar decoder
+TOPS := $(BUILDS) polar_decoder
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
 export SIM_RUN SIM_DEFINE SIM_RANDOM_START SIM_SEED JOBS
 
-.PHONY: all ci check-tools lint elab test test-unit test-top coverage formal mutants synth pnr clean
+.PHONY: all ci check-tools lint elab test test-unit test-top coverage formal mutants synth pnr clean \
+  polar-sweep
 
 all: ci
 
@@ -75,7 +78,7 @@ check-tools:
 
 lint:
 	@passed=0; failed=0; \
-	for build in $(BUILDS); do \
+	for build in $(TOPS); do \
 	  echo "lint $$build"; \
 	  if verilator --lint-only -Wall lint/verilator.vlt -f rtl/$$build.f --top-module cal_$$build \
 	     && slang -q -f rtl/$$build.f --top cal_$$build; then \
@@ -86,7 +89,7 @@ lint:
 
 elab:
 	@passed=0; failed=0; \
-	for build in $(BUILDS); do \
+	for build in $(TOPS); do \
 	  echo "elab $$build"; \
 	  if $(ELAB_RUN) --top cal_$$build -f rtl/$$build.f; then \
 	    passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
@@ -110,13 +113,13 @@ test-top:
 coverage:
 	+OUT=$(BUILD_DIR)/coverage dv/coverage/run.sh
 
-# Synthesis of every build at the slow corner. A build fails on a tool error, on a log message of
+# Synthesis of every top at the slow corner. A build fails on a tool error, on a log message of
 # SYNTH_LOG_STOP or on negative setup slack, and the other builds still run.
 SYNTH_DIR := $(BUILD_DIR)/synth
 
 synth:
 	@status=0; \
-	for build in $(BUILDS); do \
+	for build in $(TOPS); do \
 	  out=$(SYNTH_DIR)/$$build; \
 	  rm -rf $$out; \
 	  mkdir -p $$out; \
@@ -167,3 +170,8 @@ clean:
 # stimulus. Depths and sizes are in dv/formal/README.rst.
 formal:
 	+OUT=$(BUILD_DIR)/formal dv/formal/run_formal.sh
+
+# Fixed-point loss and early-stop sweep of the polar decoder's reference model, outside CI. The
+# settings are fixed in doc/polar/test_plan.rst.
+polar-sweep:
+	+OUT=$(BUILD_DIR)/polar_sweep dv/polar/sweep/run_sweep.sh

@@ -698,6 +698,9 @@ module cal_polar_search #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    dispatch |-> dec_req.table_set == walk_set && dec_req.chan_buffer == walk_chan);
   assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> !setup_busy && !setup_start);
+
+  // Code parameters arrive only for a pass in flight
+  assert property (@(posedge clk) disable iff (!rst_n) params_out_valid |-> params_busy);
   assert property (@(posedge clk) disable iff (!rst_n) setup_start |-> walk_params.decodable);
 
   // Entries in order: an outcome always belongs to a live job, and a job ends once

@@ -45,10 +45,10 @@ module cal_ram_1r1w #(
 
 `ifdef CAL_ASAP7_MACROS
   if (UseMacro) begin : g_macro
-    // Tiles of fakeram_256x64 in each bank, rows by the upper address bits
-    localparam int unsigned TileDepth = 256;
+    // Tiles of fakeram7_128x64 in each bank, rows by the upper address bits
+    localparam int unsigned TileDepth = 128;
     localparam int unsigned TileWidth = 64;
-    localparam int unsigned TileAddrW = 8;
+    localparam int unsigned TileAddrW = 7;
     localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
     localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
     localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
@@ -123,7 +123,7 @@ module cal_ram_1r1w #(
         assign tile_enable = (bank_read || bank_write) && bank_row == RowW'(r);
 
         for (genvar c = 0; c < Columns; c++) begin : g_column
-          fakeram_256x64 u_macro (
+          fakeram7_128x64 u_macro (
               .clk    (clk),
               .ce_in  (tile_enable),
               .we_in  (bank_write),

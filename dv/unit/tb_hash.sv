@@ -1107,74 +1107,72 @@ module tb_hash;
           $sformatf("%s: %0d idle cycles inside the batches", what, rate_idle));
   endfunction
 
-  // Small descriptors, each with its own Mmax and the N of its cell and CORESET, new every batch,
-  // and some without items
-  task automatic test_throughput_small();
-    hash_plan plan;
-    desc_t set_descs[$];
+  // Descriptors of one throughput set. Small ones each have their own Mmax and the N of their
+  // cell and CORESET, new every batch, and some come without items. Single ones carry one
+  // candidate each, with their own N, Mmax, level, CORESET and n_CI, several per set so that
+  // set-end markers are a small share of the items. Consecutive single descriptors of a plan take
+  // turns over the CORESETs of its cell, whose N values differ and change every batch.
+  typedef enum {
+    RateSmall,
+    RateSingle
+  } rate_shape_e;
+
+  function automatic void rate_set(input rate_shape_e shape, input hash_plan plan,
+                                   input int unsigned set, input int unsigned cell_index,
+                                   inout int unsigned turn, output desc_t set_descs[$]);
     desc_t d;
     int unsigned m[NumLevels];
     int unsigned m_max[NumLevels];
     int unsigned total;
-    int unsigned parts;
-    int unsigned first;
-    for (int unsigned c = 0; c < Cells; c++) random_cell(c);
-    ready_percent = 100;
-    y_gap_percent = 0;
-    desc_gap_percent = 0;
-    for (int unsigned batch = 0; batch < 10; batch++) begin
-      first = plans.size();
-      for (int unsigned k = 0; k < NumContexts; k++) begin
-        advance_time(k);
-        random_coresets(k, 4);
-        plan = new_plan(k);
-        for (int unsigned set = 0; set < 10; set++) begin
-          set_descs.delete();
-          parts = (set < 2) ? 1 : 1 + $urandom % 4;
-          for (int unsigned part = 0; part < parts; part++) begin
-            d = random_desc(plan, set, set < 2);
-            total = 0;
-            for (int unsigned level = 0; level < NumLevels; level++) begin
-              m[level] = ($urandom % 2 == 0) ? 0 : 1 + $urandom % 3;
-              m_max[level] = m[level] + $urandom % (9 - m[level]);
-              if (m_max[level] == 0) m_max[level] = 1 + $urandom % 8;
-              total += m[level];
-            end
-            if (total == 0) m[2] = 1;
-            if (m_max[2] < m[2]) m_max[2] = m[2];
-            d.m = levels(m[0], m[1], m[2], m[3], m[4]);
-            d.m_max = levels(m_max[0], m_max[1], m_max[2], m_max[3], m_max[4]);
-            // Now and then a part without items first, which must cost no cycle
-            if ($urandom % 8 == 0) begin
-              desc_t none = d;
-              none.m = '0;
-              if ($urandom % 2 == 0) begin
-                none.n_cce = NCceW'(4 + $urandom % 4);
-                none.m = levels(0, 0, 0, 2, 2);
-              end
-              set_descs.push_back(none);
-            end
-            set_descs.push_back(d);
-          end
-          add_set(plan, set_descs);
-        end
-      end
-      run_batch(first);
-    end
-    report_rate("throughput_small");
-    settle();
-  endtask
-
-  // Descriptors of one candidate each, with their own N, Mmax, level, CORESET and n_CI, several
-  // per set so that set-end markers are a small share of the items. Consecutive descriptors of a
-  // plan take turns over the CORESETs of its cell, whose N values differ and change every batch.
-  task automatic test_throughput_single();
-    hash_plan plan;
-    desc_t set_descs[$];
-    desc_t d;
     int unsigned level;
     int unsigned top;
     int unsigned parts;
+    set_descs.delete();
+    if (shape == RateSmall) parts = (set < 2) ? 1 : 1 + $urandom % 4;
+    else parts = $urandom_range(8, 2);
+    for (int unsigned part = 0; part < parts; part++) begin
+      d = random_desc(plan, set, set < 2);
+      if (shape == RateSingle) begin
+        d.coreset = CoresetW'(turn++ % NumCoresets);
+        d.n_cce = coreset_n_cce[cell_index][d.coreset];
+        top = 0;
+        for (int unsigned l = 1; l < NumLevels; l++) if ((d.n_cce >> l) != 0) top = l;
+        level = $urandom_range(top, 0);
+        d.m = '0;
+        d.m[level] = MW'(1);
+        for (int unsigned l = 0; l < NumLevels; l++) d.m_max[l] = MW'($urandom_range(8, 1));
+      end else begin
+        total = 0;
+        for (level = 0; level < NumLevels; level++) begin
+          m[level] = ($urandom % 2 == 0) ? 0 : 1 + $urandom % 3;
+          m_max[level] = m[level] + $urandom % (9 - m[level]);
+          if (m_max[level] == 0) m_max[level] = 1 + $urandom % 8;
+          total += m[level];
+        end
+        if (total == 0) m[2] = 1;
+        if (m_max[2] < m[2]) m_max[2] = m[2];
+        d.m = levels(m[0], m[1], m[2], m[3], m[4]);
+        d.m_max = levels(m_max[0], m_max[1], m_max[2], m_max[3], m_max[4]);
+        // Now and then a part without items first, which must cost no cycle
+        if ($urandom % 8 == 0) begin
+          desc_t none = d;
+          none.m = '0;
+          if ($urandom % 2 == 0) begin
+            none.n_cce = NCceW'(4 + $urandom % 4);
+            none.m = levels(0, 0, 0, 2, 2);
+          end
+          set_descs.push_back(none);
+        end
+      end
+      set_descs.push_back(d);
+    end
+  endfunction
+
+  // Ten batches of one plan per context. Small descriptors use the first cells with CORESETs
+  // drawn anew, single ones alternate between two groups of cells with distinct CORESETs.
+  task automatic test_rate(input string what, input rate_shape_e shape);
+    hash_plan plan;
+    desc_t set_descs[$];
     int unsigned first;
     int unsigned cell_index;
     int unsigned turn = 0;
@@ -1185,31 +1183,19 @@ module tb_hash;
     for (int unsigned batch = 0; batch < 10; batch++) begin
       first = plans.size();
       for (int unsigned k = 0; k < NumContexts; k++) begin
-        cell_index = batch % 2 * NumContexts + k;
+        cell_index = shape == RateSmall ? k : batch % 2 * NumContexts + k;
         advance_time(cell_index);
-        distinct_coresets(cell_index);
+        if (shape == RateSmall) random_coresets(cell_index, 4);
+        else distinct_coresets(cell_index);
         plan = new_plan(cell_index);
         for (int unsigned set = 0; set < 10; set++) begin
-          set_descs.delete();
-          parts = $urandom_range(8, 2);
-          for (int unsigned part = 0; part < parts; part++) begin
-            d = random_desc(plan, set, set < 2);
-            d.coreset = CoresetW'(turn++ % NumCoresets);
-            d.n_cce = coreset_n_cce[cell_index][d.coreset];
-            top = 0;
-            for (int unsigned l = 1; l < NumLevels; l++) if ((d.n_cce >> l) != 0) top = l;
-            level = $urandom_range(top, 0);
-            d.m = '0;
-            d.m[level] = MW'(1);
-            for (int unsigned l = 0; l < NumLevels; l++) d.m_max[l] = MW'($urandom_range(8, 1));
-            set_descs.push_back(d);
-          end
+          rate_set(shape, plan, set, cell_index, turn, set_descs);
           add_set(plan, set_descs);
         end
       end
       run_batch(first);
     end
-    report_rate("throughput_single");
+    report_rate(what);
     settle();
   endtask
 
@@ -1845,8 +1831,8 @@ module tb_hash;
       "y_jumps": test_y_jumps();
       "desc_waits_y": test_desc_waits_y();
       "throughput": test_throughput();
-      "throughput_small": test_throughput_small();
-      "throughput_single": test_throughput_single();
+      "throughput_small": test_rate("throughput_small", RateSmall);
+      "throughput_single": test_rate("throughput_single", RateSingle);
       "throughput_target1": test_throughput_target1();
       "random": test_random(400, 1'b0);
       "reset_traffic": test_random(300, 1'b1);

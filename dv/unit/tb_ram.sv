@@ -158,69 +158,34 @@ module tb_ram;
   always #1.176 clk = ~clk;
 
   // Node table, pending list, id bitmap, and an array two tiles wide that ends inside a row
-  tb_ram_lane #(
-      .Depth(992),
-      .Width(64)
-  ) u_nodes (
-      .clk,
-      .rst_n,
-      .active,
-      .same_percent,
-      .read_percent,
-      .write_percent,
-      .checks      (checks[0]),
-      .errors      (errors[0]),
-      .same_address(same_address[0]),
-      .held_checks (held_checks[0])
-  );
+  localparam int unsigned LaneDepth[Lanes] = '{992, 1024, 128, 300};
+  localparam int unsigned LaneWidth[Lanes] = '{64, 57, 64, 100};
 
-  tb_ram_lane #(
-      .Depth(1024),
-      .Width(57)
-  ) u_pending (
-      .clk,
-      .rst_n,
-      .active,
-      .same_percent,
-      .read_percent,
-      .write_percent,
-      .checks      (checks[1]),
-      .errors      (errors[1]),
-      .same_address(same_address[1]),
-      .held_checks (held_checks[1])
-  );
+  int unsigned table_bits[Lanes];
 
-  tb_ram_lane #(
-      .Depth(128),
-      .Width(64)
-  ) u_bitmap (
-      .clk,
-      .rst_n,
-      .active,
-      .same_percent,
-      .read_percent,
-      .write_percent,
-      .checks      (checks[2]),
-      .errors      (errors[2]),
-      .same_address(same_address[2]),
-      .held_checks (held_checks[2])
-  );
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    tb_ram_lane #(
+        .Depth(LaneDepth[lane]),
+        .Width(LaneWidth[lane])
+    ) u_lane (
+        .clk,
+        .rst_n,
+        .active,
+        .same_percent,
+        .read_percent,
+        .write_percent,
+        .checks      (checks[lane]),
+        .errors      (errors[lane]),
+        .same_address(same_address[lane]),
+        .held_checks (held_checks[lane])
+    );
 
-  tb_ram_lane #(
-      .Depth(300),
-      .Width(100)
-  ) u_wide (
-      .clk,
-      .rst_n,
-      .active,
-      .same_percent,
-      .read_percent,
-      .write_percent,
-      .checks      (checks[3]),
-      .errors      (errors[3]),
-      .same_address(same_address[3]),
-      .held_checks (held_checks[3])
-  );
+`ifdef CAL_ASAP7_MACROS
+    assign table_bits[lane] = $bits(u_lane.u_ram.g_macro.live_bank);
+`else
+    assign table_bits[lane] = 0;
+`endif
+  end
 
   // Phases of traffic: mixed, reads and writes on one address, reads alone, writes alone
   task automatic phase(int unsigned cycles, int unsigned same, int unsigned reads,
@@ -279,8 +244,9 @@ module tb_ram;
     total_checks = 0;
     total_errors = 0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      $display("lane %0d: %0d checks, %0d while held, %0d same-address writes, %0d errors", lane,
-               checks[lane], held_checks[lane], same_address[lane], errors[lane]);
+      $display("lane %0d, %0dx%0d: %0d checks, %0d held, %0d same-address writes, %0d errors",
+               lane, LaneDepth[lane], LaneWidth[lane], checks[lane], held_checks[lane],
+               same_address[lane], errors[lane]);
       total_checks += checks[lane];
       total_errors += errors[lane];
       if (checks[lane] < cycles / 2 || held_checks[lane] < cycles / 20
@@ -288,17 +254,12 @@ module tb_ram;
         $error("lane %0d saw too few checks, held words or same-address writes", lane);
         failed++;
       end
+      // Every lane must have been mapped onto the macro banks
+      if (Macros && table_bits[lane] != LaneDepth[lane]) begin
+        $error("lane %0d is not built on the macro banks", lane);
+        failed++;
+      end
     end
-
-`ifdef CAL_ASAP7_MACROS
-    // Every lane must have been mapped onto the macro banks
-    if ($bits(
-            u_nodes.u_ram.g_macro.live_bank
-        ) != 992 || $bits(
-            u_bitmap.u_ram.g_macro.live_bank
-        ) != 128)
-      failed++;
-`endif
 
     $display("%0d passed, %0d failed", total_checks - total_errors, total_errors + failed);
     if (total_errors + failed != 0) $fatal(1, "ram %s failed", test_name);

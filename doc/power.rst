@@ -372,7 +372,7 @@ flagship build.
      - Yes
    * - Hash
      - Set-up start, kept remainder plus n_CI ×5
-     - ``cal_level_setup.sv:42``
+     - ``cal_level_setup.sv:37``
      - 9 to 5
      - capture register, whose remainders are read from the tag table by the queue head and are 0
        for a common set
@@ -381,7 +381,7 @@ flagship build.
      - Yes
    * - Hash
      - Offset fold, trial minus 4K, 2K or K ×15 (three stages of five lanes)
-     - ``cal_level_setup.sv:63``
+     - ``cal_level_setup.sv:58``
      - 12 to 8
      - the stage's trial value and difference (picked by its registered borrow) and N, all
        registers of the stage before
@@ -390,7 +390,7 @@ flagship build.
      - Yes
    * - Hash
      - Level offset mod K minus K ×5
-     - ``cal_level_setup.sv:151``
+     - ``cal_level_setup.sv:146``
      - 11
      - last-stage registers, the folded remainder in its own register
      - yes, the last stage holds until the stream takes it
@@ -398,7 +398,7 @@ flagship build.
      - Yes
    * - Hash
      - Level minus K ×5
-     - ``cal_level_setup.sv:152``
+     - ``cal_level_setup.sv:147``
      - 11
      - last-stage N register
      - yes, same
@@ -406,7 +406,7 @@ flagship build.
      - Yes
    * - Hash
      - Level remainder minus span ×5
-     - ``cal_level_setup.sv:155``
+     - ``cal_level_setup.sv:150``
      - 9
      - last-stage registers, K mod Mmax picked by its registered borrow, Mmax
      - yes, same

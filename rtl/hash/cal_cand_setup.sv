@@ -215,7 +215,7 @@ module cal_cand_setup #(
         .clk        (clk),
         .prep_load  (prep_load),
         .load       (step_load),
-        .kept_mod   (cap_y_q[level]),
+        .kept_mod   (cap_y_q[level][NCceW-level-2:0]),
         .n_ci       (cap_q.n_ci),
         .n_cce      (stage_n_cce),
         .m_max      (lane_m_max),

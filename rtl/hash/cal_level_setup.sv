@@ -11,7 +11,7 @@ module cal_level_setup #(
     input logic clk,
     input logic prep_load,
     input logic [cal_hash_pkg::SetupSteps-1:0] load,
-    input logic [cal_hash_pkg::ModW-1:0] kept_mod,
+    input logic [cal_pkg::NCceW-Level-2:0] kept_mod,
     input logic [cal_pkg::CellW-1:0] n_ci,
     input logic [cal_hash_pkg::SetupSteps:0][cal_pkg::NCceW-1:0] n_cce,
     input logic [cal_hash_pkg::SetupSteps:0][cal_pkg::MW-1:0] m_max,
@@ -29,17 +29,12 @@ module cal_level_setup #(
   localparam int unsigned QuotRemW = MW - 1;
   localparam int unsigned Folds = 3;
 
-  // Kept remainder plus n_ci. Only the level's own low bits of the remainder are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ModW-1:0] kept;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [  KW-1:0] start_q;
-
-  assign kept = kept_mod;
+  // Kept remainder plus n_ci
+  logic [KW-1:0] start_q;
 
   always_ff @(posedge clk) begin
     if (prep_load) begin
-      start_q <= KW'(kept[RemW-1:0]) + KW'(n_ci);
+      start_q <= KW'(kept_mod) + KW'(n_ci);
     end
   end
 

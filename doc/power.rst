@@ -534,15 +534,15 @@ flagship build.
      - Yes
    * - Budget
      - Variant lookup compares ×32
-     - ``cal_budget_emit.sv:90``
+     - ``cal_budget_emit.sv:74``
      - 9
-     - variant map, lookup registers (``lookup_size0``, ``lookup_size1``, ``lookup_class``)
+     - variant map, lookup registers (``part_lookup``)
      - yes, the lookup registers load only for the set row of the part's carrier
      - yes
      - Yes
    * - Budget
      - Lowest-bit clears of symbols and readers
-     - ``cal_budget_fetch.sv:208``, ``cal_budget_emit.sv:224``
+     - ``cal_budget_fetch.sv:193``, ``cal_budget_emit.sv:210``
      - 14
      - part buffer (picked by ``emit_buffer``), walk registers
      - yes
@@ -708,7 +708,7 @@ more in the RTL takes a flop, a state decode or a flop pointer as its select.
        a descriptor
    * - Budget
      - Variant id picks (16-bit one-hot)
-     - ``cal_budget_emit.sv:98``
+     - ``cal_budget_emit.sv:84``
      - the hit vectors are registered after the lookup compares, and the pick is made from those
        flops a cycle later
      - None, complies

@@ -60,6 +60,7 @@ package cal_pkg;
   localparam int unsigned CceW = 8;
   localparam int unsigned NCceW = 9;
   localparam int unsigned SymW = 4;
+  localparam int unsigned SymbolMaskW = 14;
   localparam int unsigned FrameW = 10;
   localparam int unsigned SlotW = 7;
   localparam int unsigned NumerW = 3;
@@ -198,6 +199,30 @@ package cal_pkg;
     logic [CoresetW-1:0]  coreset;
     logic                 scrambling_class;
   } set_sum_t;
+
+  // Variant lookup operands of a part's carrier set row, inside the budget engine
+  typedef struct packed {
+    logic            buffer;
+    logic            scrambling_class;
+    logic [DciW-1:0] size0;
+    logic [DciW-1:0] size1;
+    logic            same_sizes;
+    logic            has_size1;
+  } part_lookup_t;
+
+  // Head of the budget engine's part buffers, the part that goes out next
+  typedef struct packed {
+    logic                         buffer;
+    logic [SetW-1:0]              set;
+    logic                         common;
+    logic [CoresetW-1:0]          coreset;
+    logic [CellW-1:0]             carrier;
+    logic [SymbolMaskW-1:0]       symbols;
+    logic [NCceW-1:0]             n_cce;
+    logic [15:0]                  scrambling_id;
+    logic [NumLevels-1:0][MW-1:0] m;
+    logic [NumLevels-1:0][MW-1:0] m_max;
+  } part_head_t;
 
   // Table row read port
   typedef struct packed {

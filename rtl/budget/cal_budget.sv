@@ -55,8 +55,6 @@ module cal_budget #(
   // Cycles from an undo handshake until the tracker has written it
   localparam int unsigned TrackerDrain = 5;
   localparam int unsigned DrainW = $clog2(TrackerDrain + 1);
-  // First-symbol bitmap of a set row
-  localparam int unsigned SymbolBits = 14;
 
   typedef enum logic [2:0] {
     PlanIdle,
@@ -284,24 +282,10 @@ module cal_budget #(
   logic [CellW-1:0] fetch_carrier;
   logic [NumSets-1:0] run_parts;
   logic lookup;
-  logic lookup_buffer;
-  logic lookup_class;
-  logic [DciW-1:0] lookup_size0;
-  logic [DciW-1:0] lookup_size1;
-  logic lookup_same_sizes;
-  logic lookup_has_size1;
+  part_lookup_t part_lookup;
   logic head_ready;
-  logic head_buffer;
   logic head_done;
-  logic [SetW-1:0] head_set;
-  logic head_common;
-  logic [CoresetW-1:0] head_coreset;
-  logic [CellW-1:0] head_carrier;
-  logic [SymbolBits-1:0] head_symbols;
-  logic [NCceW-1:0] head_n_cce;
-  logic [15:0] head_scrambling_id;
-  logic [NumLevels-1:0][MW-1:0] head_m;
-  logic [NumLevels-1:0][MW-1:0] head_m_max;
+  part_head_t part_head;
 
   assign parts_busy = order_busy || fetch_busy || emit_busy;
 
@@ -330,88 +314,57 @@ module cal_budget #(
   );
 
   cal_budget_fetch #(
-      .Cfg       (Cfg),
-      .SymbolBits(SymbolBits)
+      .Cfg(Cfg)
   ) u_fetch (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .start             (accept),
-      .plan_cell         (plan_cell),
-      .run_carrier       (run_carrier),
-      .cell_cfg          (cell_cfg),
-      .set_sum           (set_sum),
-      .fetch_idle        (fetch_idle),
-      .next_valid        (next_valid),
-      .next_take         (next_take),
-      .next_set          (next_set),
-      .next_carrier      (fetch_carrier),
-      .row_req_valid     (row_req_valid),
-      .row_req_ready     (row_req_ready),
-      .row_req           (row_req),
-      .row_rsp_valid     (row_rsp_valid),
-      .row_rsp           (row_rsp),
-      .lookup            (lookup),
-      .lookup_buffer     (lookup_buffer),
-      .lookup_class      (lookup_class),
-      .lookup_size0      (lookup_size0),
-      .lookup_size1      (lookup_size1),
-      .lookup_same_sizes (lookup_same_sizes),
-      .lookup_has_size1  (lookup_has_size1),
-      .head_ready        (head_ready),
-      .head_buffer       (head_buffer),
-      .head_done         (head_done),
-      .head_set          (head_set),
-      .head_common       (head_common),
-      .head_coreset      (head_coreset),
-      .head_carrier      (head_carrier),
-      .head_symbols      (head_symbols),
-      .head_n_cce        (head_n_cce),
-      .head_scrambling_id(head_scrambling_id),
-      .head_m            (head_m),
-      .head_m_max        (head_m_max),
-      .held              (parts_held),
-      .busy              (fetch_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (accept),
+      .plan_cell    (plan_cell),
+      .run_carrier  (run_carrier),
+      .cell_cfg     (cell_cfg),
+      .set_sum      (set_sum),
+      .fetch_idle   (fetch_idle),
+      .next_valid   (next_valid),
+      .next_take    (next_take),
+      .next_set     (next_set),
+      .next_carrier (fetch_carrier),
+      .row_req_valid(row_req_valid),
+      .row_req_ready(row_req_ready),
+      .row_req      (row_req),
+      .row_rsp_valid(row_rsp_valid),
+      .row_rsp      (row_rsp),
+      .lookup       (lookup),
+      .part_lookup  (part_lookup),
+      .head_ready   (head_ready),
+      .head_done    (head_done),
+      .part_head    (part_head),
+      .held         (parts_held),
+      .busy         (fetch_busy)
   );
 
-  cal_budget_emit #(
-      .SymbolBits(SymbolBits)
-  ) u_emit (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .start             (accept),
-      .plan              (plan),
-      .plan_cell         (plan_cell),
-      .plan_tag          (plan_tag),
-      .run               (state == CarrierRun),
-      .run_carrier       (run_carrier),
-      .stop              (drop),
-      .cell_cfg          (cell_cfg),
-      .lookup            (lookup),
-      .lookup_buffer     (lookup_buffer),
-      .lookup_class      (lookup_class),
-      .lookup_size0      (lookup_size0),
-      .lookup_size1      (lookup_size1),
-      .lookup_same_sizes (lookup_same_sizes),
-      .lookup_has_size1  (lookup_has_size1),
-      .head_ready        (head_ready),
-      .head_buffer       (head_buffer),
-      .head_done         (head_done),
-      .head_set          (head_set),
-      .head_common       (head_common),
-      .head_coreset      (head_coreset),
-      .head_carrier      (head_carrier),
-      .head_symbols      (head_symbols),
-      .head_n_cce        (head_n_cce),
-      .head_scrambling_id(head_scrambling_id),
-      .head_m            (head_m),
-      .head_m_max        (head_m_max),
-      .desc_valid        (desc_valid),
-      .desc_ready        (desc_ready),
-      .desc              (desc),
-      .set_started       (set_started),
-      .started_set       (started_set),
-      .busy              (emit_busy),
-      .ctx               (ctx)
+  cal_budget_emit u_emit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (accept),
+      .plan       (plan),
+      .plan_cell  (plan_cell),
+      .plan_tag   (plan_tag),
+      .run        (state == CarrierRun),
+      .run_carrier(run_carrier),
+      .stop       (drop),
+      .cell_cfg   (cell_cfg),
+      .lookup     (lookup),
+      .part_lookup(part_lookup),
+      .head_ready (head_ready),
+      .head_done  (head_done),
+      .part_head  (part_head),
+      .desc_valid (desc_valid),
+      .desc_ready (desc_ready),
+      .desc       (desc),
+      .set_started(set_started),
+      .started_set(started_set),
+      .busy       (emit_busy),
+      .ctx        (ctx)
   );
 
   cal_budget_pending #(

@@ -4,48 +4,32 @@
 // descriptors of a part leave, one per first symbol. A part goes out only while its carrier is the
 // one the budget engine runs, and a part of a dropped carrier is discarded. Both id maps live in
 // the plan context, which the emitter reads once entries of the set have passed the tracker.
-module cal_budget_emit #(
-    parameter int unsigned SymbolBits = 14
-) (
-    input  logic                                                           clk,
-    input  logic                                                           rst_n,
-    input  logic                                                           start,
+module cal_budget_emit (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             start,
     /* verilator lint_off UNUSEDSIGNAL */
     // The carrier masks go to the part order
-    input  cal_pkg::plan_req_t                                             plan,
+    input  cal_pkg::plan_req_t                               plan,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               [      cal_pkg::CellW-1:0]                  plan_cell,
-    input  logic               [       cal_pkg::TagW-1:0]                  plan_tag,
-    input  logic                                                           run,
-    input  logic               [      cal_pkg::CellW-1:0]                  run_carrier,
-    input  logic                                                           stop,
-    input  cal_pkg::cell_cfg_t [   cal_pkg::MaxCells-1:0]                  cell_cfg,
-    input  logic                                                           lookup,
-    input  logic                                                           lookup_buffer,
-    input  logic                                                           lookup_class,
-    input  logic               [       cal_pkg::DciW-1:0]                  lookup_size0,
-    input  logic               [       cal_pkg::DciW-1:0]                  lookup_size1,
-    input  logic                                                           lookup_same_sizes,
-    input  logic                                                           lookup_has_size1,
-    input  logic                                                           head_ready,
-    input  logic                                                           head_buffer,
-    output logic                                                           head_done,
-    input  logic               [       cal_pkg::SetW-1:0]                  head_set,
-    input  logic                                                           head_common,
-    input  logic               [   cal_pkg::CoresetW-1:0]                  head_coreset,
-    input  logic               [      cal_pkg::CellW-1:0]                  head_carrier,
-    input  logic               [          SymbolBits-1:0]                  head_symbols,
-    input  logic               [      cal_pkg::NCceW-1:0]                  head_n_cce,
-    input  logic               [                    15:0]                  head_scrambling_id,
-    input  logic               [  cal_pkg::NumLevels-1:0][cal_pkg::MW-1:0] head_m,
-    input  logic               [  cal_pkg::NumLevels-1:0][cal_pkg::MW-1:0] head_m_max,
-    output logic                                                           desc_valid,
-    input  logic                                                           desc_ready,
-    output cal_pkg::desc_t                                                 desc,
-    output logic                                                           set_started,
-    output logic               [       cal_pkg::SetW-1:0]                  started_set,
-    output logic                                                           busy,
-    output cal_pkg::ctx_t      [cal_pkg::NumContexts-1:0]                  ctx
+    input  logic                  [      cal_pkg::CellW-1:0] plan_cell,
+    input  logic                  [       cal_pkg::TagW-1:0] plan_tag,
+    input  logic                                             run,
+    input  logic                  [      cal_pkg::CellW-1:0] run_carrier,
+    input  logic                                             stop,
+    input  cal_pkg::cell_cfg_t    [   cal_pkg::MaxCells-1:0] cell_cfg,
+    input  logic                                             lookup,
+    input  cal_pkg::part_lookup_t                            part_lookup,
+    input  logic                                             head_ready,
+    output logic                                             head_done,
+    input  cal_pkg::part_head_t                              part_head,
+    output logic                                             desc_valid,
+    input  logic                                             desc_ready,
+    output cal_pkg::desc_t                                   desc,
+    output logic                                             set_started,
+    output logic                  [       cal_pkg::SetW-1:0] started_set,
+    output logic                                             busy,
+    output cal_pkg::ctx_t         [cal_pkg::NumContexts-1:0] ctx
 );
 
   import cal_pkg::*;
@@ -87,20 +71,22 @@ module cal_budget_emit #(
 
   always_comb begin
     for (int unsigned variant = 0; variant < MaxVariants; variant++) begin
-      size0_hit_next[variant] = vid_valid[variant] && plan_vid_class[variant] == lookup_class
-          && plan_vid_size[variant] == lookup_size0;
-      size1_hit_next[variant] = vid_valid[variant] && plan_vid_class[variant] == lookup_class
-          && plan_vid_size[variant] == lookup_size1;
+      size0_hit_next[variant] = vid_valid[variant]
+          && plan_vid_class[variant] == part_lookup.scrambling_class
+          && plan_vid_size[variant] == part_lookup.size0;
+      size1_hit_next[variant] = vid_valid[variant]
+          && plan_vid_class[variant] == part_lookup.scrambling_class
+          && plan_vid_size[variant] == part_lookup.size1;
     end
     vid_free = MaxVariants'(1) << vid_count;
     vid_free_next = vid_free << 1;
 
     new0 = size0_hit == '0;
-    new1 = lookup_has_size1 && !lookup_same_sizes && size1_hit == '0;
+    new1 = part_lookup.has_size1 && !part_lookup.same_sizes && size1_hit == '0;
     size0_vid = new0 ? vid_free : size0_hit;
-    if (!lookup_has_size1) begin
+    if (!part_lookup.has_size1) begin
       size1_vid = '0;
-    end else if (lookup_same_sizes) begin
+    end else if (part_lookup.same_sizes) begin
       size1_vid = size0_vid;
     end else if (!new1) begin
       size1_vid = size1_hit;
@@ -113,7 +99,7 @@ module cal_budget_emit #(
 
     alloc_first  = (new0 || new1) ? vid_free : '0;
     alloc_second = (new0 && new1) ? vid_free_next : '0;
-    first_size   = new0 ? lookup_size0 : lookup_size1;
+    first_size   = new0 ? part_lookup.size0 : part_lookup.size1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,14 +114,14 @@ module cal_budget_emit #(
     if (lookup) begin
       size0_hit   <= size0_hit_next;
       size1_hit   <= size1_hit_next;
-      pick_buffer <= lookup_buffer;
+      pick_buffer <= part_lookup.buffer;
     end
   end
 
   // Descriptor emission
   logic emit_active;
   logic [SymW-1:0] cur_symbol;
-  logic [SymbolBits-1:0] rest_symbols;
+  logic [SymbolMaskW-1:0] rest_symbols;
   logic emit_ready;
   logic emit_begin;
   logic emit_skip;
@@ -143,7 +129,7 @@ module cal_budget_emit #(
   logic last_desc;
   logic [NumBuffers-1:0][MaxVariants-1:0] buffer_vids;
 
-  assign emit_ready = !emit_active && head_ready && head_carrier == run_carrier;
+  assign emit_ready = !emit_active && head_ready && part_head.carrier == run_carrier;
   assign emit_begin = emit_ready && run && !stop;
   assign emit_skip  = emit_ready && stop;
   assign emit_load  = emit_active && (!desc_valid || desc_ready);
@@ -220,9 +206,9 @@ module cal_budget_emit #(
   // Emission walk, first symbols ascending
   always_ff @(posedge clk) begin
     if (emit_begin) begin
-      emit_coreset <= head_coreset;
-      cur_symbol   <= SymW'(lowest_index(scan_t'(head_symbols)));
-      rest_symbols <= head_symbols & (head_symbols - 1'b1);
+      emit_coreset <= part_head.coreset;
+      cur_symbol   <= SymW'(lowest_index(scan_t'(part_head.symbols)));
+      rest_symbols <= part_head.symbols & (part_head.symbols - 1'b1);
     end else if (emit_load && rest_symbols != '0) begin
       cur_symbol   <= SymW'(lowest_index(scan_t'(rest_symbols)));
       rest_symbols <= rest_symbols & (rest_symbols - 1'b1);
@@ -230,16 +216,16 @@ module cal_budget_emit #(
     if (emit_load) begin
       desc.tag <= plan_tag;
       desc.cell_index <= plan_cell;
-      desc.carrier <= head_carrier;
-      desc.set <= head_set;
-      desc.common <= head_common;
+      desc.carrier <= part_head.carrier;
+      desc.set <= part_head.set;
+      desc.common <= part_head.common;
       desc.coreset <= emit_coreset;
       desc.occasion <= occ_id;
-      desc.n_cce <= head_n_cce;
-      desc.n_ci <= head_common ? '0 : cell_cfg[head_carrier].n_ci;
-      desc.m <= head_m;
-      desc.m_max <= head_m_max;
-      desc.vids <= buffer_vids[head_buffer];
+      desc.n_cce <= part_head.n_cce;
+      desc.n_ci <= part_head.common ? '0 : cell_cfg[part_head.carrier].n_ci;
+      desc.m <= part_head.m;
+      desc.m_max <= part_head.m_max;
+      desc.vids <= buffer_vids[part_head.buffer];
       desc.set_last <= last_desc;
     end
   end
@@ -254,12 +240,12 @@ module cal_budget_emit #(
     end
     for (int unsigned variant = 0; variant < MaxVariants; variant++) begin
       if (pick && alloc_first[variant]) begin
-        plan_vid_class[variant] <= lookup_class;
+        plan_vid_class[variant] <= part_lookup.scrambling_class;
         plan_vid_size[variant]  <= first_size;
       end
       if (pick && alloc_second[variant]) begin
-        plan_vid_class[variant] <= lookup_class;
-        plan_vid_size[variant]  <= lookup_size1;
+        plan_vid_class[variant] <= part_lookup.scrambling_class;
+        plan_vid_size[variant]  <= part_lookup.size1;
       end
     end
   end
@@ -292,12 +278,12 @@ module cal_budget_emit #(
     if (emit_load && occ_new) begin
       occ_write_coreset <= emit_coreset;
       occ_write_symbol <= cur_symbol;
-      occ_write_scrambling_id <= head_scrambling_id;
+      occ_write_scrambling_id <= part_head.scrambling_id;
     end
     if (pick) begin
-      vid_write_class <= lookup_class;
+      vid_write_class <= part_lookup.scrambling_class;
       vid_write_first_size <= first_size;
-      vid_write_second_size <= lookup_size1;
+      vid_write_second_size <= part_lookup.size1;
     end
   end
 
@@ -331,7 +317,7 @@ module cal_budget_emit #(
   end
 
   assign set_started = emit_begin;
-  assign started_set = head_set;
+  assign started_set = part_head.set;
   assign busy = pick || emit_active || desc_valid || occ_write != '0 || vid_write_first != '0;
 
 `ifndef SYNTHESIS
@@ -343,7 +329,7 @@ module cal_budget_emit #(
   assert property (@(posedge clk) disable iff (!rst_n) desc_held |=> $stable(desc));
 
   // Every part sends at least one descriptor, from a buffer that is ready
-  assert property (@(posedge clk) disable iff (!rst_n) emit_begin |-> head_symbols != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) emit_begin |-> part_head.symbols != '0);
   assert property (@(posedge clk) disable iff (!rst_n) emit_active |-> head_ready);
 
   // The id maps never run out, and a lookup never meets the pick of the one before

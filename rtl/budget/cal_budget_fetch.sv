@@ -6,47 +6,32 @@
 // with the set enabled and keeps the resulting Mmax. Later parts of the set read only their own
 // carrier's row and take Mmax from what was kept.
 module cal_budget_fetch #(
-    parameter cal_pkg::cal_cfg_t Cfg        = cal_pkg::CfgFlagship,
-    parameter int unsigned       SymbolBits = 14
+    parameter cal_pkg::cal_cfg_t Cfg = cal_pkg::CfgFlagship
 ) (
-    input  logic                                                              clk,
-    input  logic                                                              rst_n,
-    input  logic                                                              start,
-    input  logic               [    cal_pkg::CellW-1:0]                       plan_cell,
-    input  logic               [    cal_pkg::CellW-1:0]                       run_carrier,
-    input  cal_pkg::cell_cfg_t [ cal_pkg::MaxCells-1:0]                       cell_cfg,
-    input  cal_pkg::set_sum_t  [ cal_pkg::MaxCells-1:0][cal_pkg::NumSets-1:0] set_sum,
-    output logic                                                              fetch_idle,
-    input  logic                                                              next_valid,
-    output logic                                                              next_take,
-    input  logic               [     cal_pkg::SetW-1:0]                       next_set,
-    input  logic               [    cal_pkg::CellW-1:0]                       next_carrier,
-    output logic                                                              row_req_valid,
-    input  logic                                                              row_req_ready,
-    output cal_pkg::row_req_t                                                 row_req,
-    input  logic                                                              row_rsp_valid,
-    input  cal_pkg::row_rsp_t                                                 row_rsp,
-    output logic                                                              lookup,
-    output logic                                                              lookup_buffer,
-    output logic                                                              lookup_class,
-    output logic               [     cal_pkg::DciW-1:0]                       lookup_size0,
-    output logic               [     cal_pkg::DciW-1:0]                       lookup_size1,
-    output logic                                                              lookup_same_sizes,
-    output logic                                                              lookup_has_size1,
-    output logic                                                              head_ready,
-    output logic                                                              head_buffer,
-    input  logic                                                              head_done,
-    output logic               [     cal_pkg::SetW-1:0]                       head_set,
-    output logic                                                              head_common,
-    output logic               [ cal_pkg::CoresetW-1:0]                       head_coreset,
-    output logic               [    cal_pkg::CellW-1:0]                       head_carrier,
-    output logic               [        SymbolBits-1:0]                       head_symbols,
-    output logic               [    cal_pkg::NCceW-1:0]                       head_n_cce,
-    output logic               [                  15:0]                       head_scrambling_id,
-    output logic               [cal_pkg::NumLevels-1:0][     cal_pkg::MW-1:0] head_m,
-    output logic               [cal_pkg::NumLevels-1:0][     cal_pkg::MW-1:0] head_m_max,
-    output logic                                                              held,
-    output logic                                                              busy
+    input  logic                                                                clk,
+    input  logic                                                                rst_n,
+    input  logic                                                                start,
+    input  logic                  [   cal_pkg::CellW-1:0]                       plan_cell,
+    input  logic                  [   cal_pkg::CellW-1:0]                       run_carrier,
+    input  cal_pkg::cell_cfg_t    [cal_pkg::MaxCells-1:0]                       cell_cfg,
+    input  cal_pkg::set_sum_t     [cal_pkg::MaxCells-1:0][cal_pkg::NumSets-1:0] set_sum,
+    output logic                                                                fetch_idle,
+    input  logic                                                                next_valid,
+    output logic                                                                next_take,
+    input  logic                  [    cal_pkg::SetW-1:0]                       next_set,
+    input  logic                  [   cal_pkg::CellW-1:0]                       next_carrier,
+    output logic                                                                row_req_valid,
+    input  logic                                                                row_req_ready,
+    output cal_pkg::row_req_t                                                   row_req,
+    input  logic                                                                row_rsp_valid,
+    input  cal_pkg::row_rsp_t                                                   row_rsp,
+    output logic                                                                lookup,
+    output cal_pkg::part_lookup_t                                               part_lookup,
+    output logic                                                                head_ready,
+    input  logic                                                                head_done,
+    output cal_pkg::part_head_t                                                 part_head,
+    output logic                                                                held,
+    output logic                                                                busy
 );
 
   import cal_pkg::*;
@@ -82,7 +67,7 @@ module cal_budget_fetch #(
     logic [CoresetW-1:0]          coreset;
     logic [CellW-1:0]             carrier;
     logic                         kept;
-    logic [SymbolBits-1:0]        symbols;
+    logic [SymbolMaskW-1:0]       symbols;
     logic                         scrambling_class;
     logic [NCceW-1:0]             n_cce;
     logic [15:0]                  scrambling_id;
@@ -263,20 +248,20 @@ module cal_budget_fetch #(
       capture_lookup <= rsp_lookup;
     end
     if (rsp_pending[RowReadLatency-1] && rsp_lookup) begin
-      lookup_size0 <= rsp_set.dci_size0;
-      lookup_size1 <= rsp_set.dci_size1;
-      lookup_same_sizes <= rsp_set.dci_size1 == rsp_set.dci_size0;
-      lookup_has_size1 <= rsp_set.dci_size1 != '0;
+      part_lookup.buffer <= rsp_buffer;
+      part_lookup.size0 <= rsp_set.dci_size0;
+      part_lookup.size1 <= rsp_set.dci_size1;
+      part_lookup.same_sizes <= rsp_set.dci_size1 == rsp_set.dci_size0;
+      part_lookup.has_size1 <= rsp_set.dci_size1 != '0;
       if (rsp_kind == RowOwnSet) begin
-        lookup_class <= rsp_set.scrambling_class;
+        part_lookup.scrambling_class <= rsp_set.scrambling_class;
       end else begin
-        lookup_class <= buffer[rsp_buffer].scrambling_class;
+        part_lookup.scrambling_class <= buffer[rsp_buffer].scrambling_class;
       end
     end
   end
 
   assign lookup = capture_valid && capture_lookup;
-  assign lookup_buffer = capture_info.buffer;
 
   // Rows carry fields that only the calendar and the store use
   /* verilator lint_off UNUSEDSIGNAL */
@@ -405,16 +390,19 @@ module cal_budget_fetch #(
 
   assign head = buffer[emit_buffer];
   assign head_ready = buffer_ready[emit_buffer];
-  assign head_buffer = emit_buffer;
-  assign head_set = head.set;
-  assign head_common = head.common;
-  assign head_coreset = head.coreset;
-  assign head_carrier = head.carrier;
-  assign head_symbols = head.symbols;
-  assign head_n_cce = head.n_cce;
-  assign head_scrambling_id = head.scrambling_id;
-  assign head_m = buffer_m[emit_buffer];
-  assign head_m_max = head.m_max;
+
+  always_comb begin
+    part_head.buffer = emit_buffer;
+    part_head.set = head.set;
+    part_head.common = head.common;
+    part_head.coreset = head.coreset;
+    part_head.carrier = head.carrier;
+    part_head.symbols = head.symbols;
+    part_head.n_cce = head.n_cce;
+    part_head.scrambling_id = head.scrambling_id;
+    part_head.m = buffer_m[emit_buffer];
+    part_head.m_max = head.m_max;
+  end
 
   assign held = (buffer_busy[0] && buffer[0].carrier == run_carrier)
       || (buffer_busy[1] && buffer[1].carrier == run_carrier);

@@ -614,7 +614,7 @@ flagship build.
      - Yes
    * - Feedback
      - Global counter incrementers ×3
-     - ``cal_fb_events.sv:223``
+     - ``cal_fb_events.sv:231``
      - 32
      - counters, event flops
      - yes

@@ -76,6 +76,8 @@ module cal_fb_events #(
   logic [NumCells-1:0]               ce_hit_q;
   logic [         2:0]               ce_count_q;
   logic [NumCells-1:0]               sum_hit_q;
+  logic [NumCells-1:0]               kept_count_hit_q;
+  logic [NumCells-1:0]               dropped_count_hit_q;
   logic [NumCells-1:0]               overflow_hit_q;
   logic [CandCntW-1:0]               kept_cands_q;
   logic [ CceCntW-1:0]               kept_cces_q;
@@ -91,17 +93,19 @@ module cal_fb_events #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_error_q      <= 1'b0;
-      plan_hit_q        <= '0;
-      job_hit_q         <= '0;
-      ce_hit_q          <= '0;
-      sum_hit_q         <= '0;
-      overflow_hit_q    <= '0;
-      level_empty_hit_q <= '0;
-      commit_refused_q  <= 1'b0;
-      switch_q          <= '0;
-      skip_q            <= '0;
-      fallback_q        <= '0;
+      tick_error_q        <= 1'b0;
+      plan_hit_q          <= '0;
+      job_hit_q           <= '0;
+      ce_hit_q            <= '0;
+      sum_hit_q           <= '0;
+      kept_count_hit_q    <= '0;
+      dropped_count_hit_q <= '0;
+      overflow_hit_q      <= '0;
+      level_empty_hit_q   <= '0;
+      commit_refused_q    <= 1'b0;
+      switch_q            <= '0;
+      skip_q              <= '0;
+      fallback_q          <= '0;
     end else begin
       tick_error_q <= tick_error;
       plan_hit_q   <= NumCells'(cell_onehot(plan, plan_cell));
@@ -109,7 +113,11 @@ module cal_fb_events #(
         job_hit_q[lane] <= NumCells'(cell_onehot(job[lane], job_cell[lane]));
       end
       ce_hit_q <= NumCells'(cell_onehot(ce, ce_cell));
+      // The summary bumps two counter kinds of every cell, 512 count flops in all. Each kind
+      // takes its own copy of the hit so that no one select fans out to both.
       sum_hit_q <= NumCells'(cell_onehot(plan_sum_valid, plan_sum.carrier));
+      kept_count_hit_q <= NumCells'(cell_onehot(plan_sum_valid, plan_sum.carrier));
+      dropped_count_hit_q <= NumCells'(cell_onehot(plan_sum_valid, plan_sum.carrier));
       overflow_hit_q <= NumCells'(cell_onehot(
           plan_sum_valid && plan_sum.common_overflow, plan_sum.cell_index
       ));
@@ -148,13 +156,13 @@ module cal_fb_events #(
     bump_amount[KindTicks]           = AmountW'(1);
     bump_hit[KindPlannedSlots]       = plan_hit_q;
     bump_amount[KindPlannedSlots]    = AmountW'(1);
-    bump_hit[KindKeptCandidates]     = sum_hit_q;
+    bump_hit[KindKeptCandidates]     = kept_count_hit_q;
     bump_amount[KindKeptCandidates]  = AmountW'(kept_cands_q);
     bump_hit[KindJobs]               = job_hit_q[0];
     bump_amount[KindJobs]            = AmountW'(1);
     bump_hit[KindCeRequests]         = ce_hit_q;
     bump_amount[KindCeRequests]      = AmountW'(ce_count_q);
-    bump_hit[KindDroppedSets]        = sum_hit_q;
+    bump_hit[KindDroppedSets]        = dropped_count_hit_q;
     bump_amount[KindDroppedSets]     = AmountW'(dropped_sets_q);
     bump_hit[KindCommonOverflows]    = overflow_hit_q;
     bump_amount[KindCommonOverflows] = AmountW'(1);

@@ -19,12 +19,14 @@ SYN_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/fakeram_256x128.lib \
+  $(ASAP7_LIB_DIR)/fakeram_256x64.lib \
   $(ASAP7_LIB_DIR)/fakeram7_128x64.lib
 
 SYN_LEFS = \
   $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
   $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
   $(ASAP7_DIR)/lef/fakeram_256x128.lef \
+  $(ASAP7_DIR)/lef/fakeram_256x64.lef \
   $(ASAP7_DIR)/lef/fakeram7_128x64.lef
 
 # The platform's list of cells kept out of synthesis, but for the integrated clock gates,

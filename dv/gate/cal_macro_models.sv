@@ -55,6 +55,24 @@ module fakeram_256x128 (
 
 endmodule
 
+module fakeram_256x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  cal_fakeram_model #(
+      .Words(256),
+      .Bits (64)
+  ) u_model (
+      .*
+  );
+
+endmodule
+
 module fakeram7_128x64 (
     input  logic        clk,
     input  logic        ce_in,

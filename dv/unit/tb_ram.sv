@@ -141,7 +141,7 @@ module tb_ram;
 `else
   localparam bit Macros = 1'b0;
 `endif
-  localparam int unsigned Lanes = 4;
+  localparam int unsigned Lanes = 5;
 
   logic clk;
   logic rst_n;
@@ -157,11 +157,13 @@ module tb_ram;
   initial clk = 1'b0;
   always #1.176 clk = ~clk;
 
-  // Node table, pending list, id bitmap, and an array two tiles wide that ends inside a row
-  localparam int unsigned LaneDepth[Lanes] = '{992, 1024, 128, 300};
-  localparam int unsigned LaneWidth[Lanes] = '{64, 57, 64, 100};
+  // Node table, pending list, id bitmap, and two arrays two tiles wide that end inside a row, one
+  // on each macro
+  localparam int unsigned LaneDepth[Lanes] = '{992, 1024, 128, 300, 96};
+  localparam int unsigned LaneWidth[Lanes] = '{64, 57, 64, 100, 100};
 
   int unsigned table_bits[Lanes];
+  int unsigned tile_words[Lanes];
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     tb_ram_lane #(
@@ -182,8 +184,10 @@ module tb_ram;
 
 `ifdef CAL_ASAP7_MACROS
     assign table_bits[lane] = $bits(u_lane.u_ram.g_macro.live_bank);
+    assign tile_words[lane] = u_lane.u_ram.g_macro.TileDepth;
 `else
     assign table_bits[lane] = 0;
+    assign tile_words[lane] = 0;
 `endif
   end
 
@@ -254,9 +258,10 @@ module tb_ram;
         $error("lane %0d saw too few checks, held words or same-address writes", lane);
         failed++;
       end
-      // Every lane must have been mapped onto the macro banks
-      if (Macros && table_bits[lane] != LaneDepth[lane]) begin
-        $error("lane %0d is not built on the macro banks", lane);
+      // Every lane must have been mapped onto the macro banks, short arrays on the short macro
+      if (Macros && (table_bits[lane] != LaneDepth[lane]
+          || tile_words[lane] != (LaneDepth[lane] <= 128 ? 128 : 256))) begin
+        $error("lane %0d is not built on the macro banks it needs", lane);
         failed++;
       end
     end

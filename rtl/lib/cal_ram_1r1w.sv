@@ -45,10 +45,14 @@ module cal_ram_1r1w #(
 
 `ifdef CAL_ASAP7_MACROS
   if (UseMacro) begin : g_macro
-    // Tiles of fakeram7_128x64 in each bank, rows by the upper address bits
-    localparam int unsigned TileDepth = 128;
+    // Tiles in each bank, rows by the upper address bits. Arrays of up to 128 words take
+    // fakeram7_128x64, which halves their macro area. Longer arrays keep fakeram_256x64, because
+    // the short macro saves them no area and its twice as many rows load the address nets until
+    // they miss the clock at synthesis.
+    localparam bit ShortTiles = Depth <= 128;
+    localparam int unsigned TileDepth = ShortTiles ? 128 : 256;
     localparam int unsigned TileWidth = 64;
-    localparam int unsigned TileAddrW = 7;
+    localparam int unsigned TileAddrW = $clog2(TileDepth);
     localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
     localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
     localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
@@ -123,14 +127,25 @@ module cal_ram_1r1w #(
         assign tile_enable = (bank_read || bank_write) && bank_row == RowW'(r);
 
         for (genvar c = 0; c < Columns; c++) begin : g_column
-          fakeram7_128x64 u_macro (
-              .clk    (clk),
-              .ce_in  (tile_enable),
-              .we_in  (bank_write),
-              .addr_in(bank_addr[TileAddrW-1:0]),
-              .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
-              .rd_out (tile_rdata[b][r][c*TileWidth+:TileWidth])
-          );
+          if (ShortTiles) begin : g_short
+            fakeram7_128x64 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_enable),
+                .we_in  (bank_write),
+                .addr_in(bank_addr[TileAddrW-1:0]),
+                .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
+                .rd_out (tile_rdata[b][r][c*TileWidth+:TileWidth])
+            );
+          end else begin : g_long
+            fakeram_256x64 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_enable),
+                .we_in  (bank_write),
+                .addr_in(bank_addr[TileAddrW-1:0]),
+                .wd_in  (tile_wdata[c*TileWidth+:TileWidth]),
+                .rd_out (tile_rdata[b][r][c*TileWidth+:TileWidth])
+            );
+          end
         end
       end
     end

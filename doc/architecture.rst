@@ -502,12 +502,13 @@ Storage
 
 Every RAM sits behind a wrapper (``cal_ram_1p`` or ``cal_ram_1r1w``) that is a plain flop array in
 simulation and maps arrays over 4,096 bits onto the platform's macros in synthesis. A 1R1W array
-takes two banks of ``fakeram_256x64`` one-port macros and a live value table with one flop per
-word that names the bank holding the word's latest value. In every cycle the read goes to the
-bank that the table names and the write to the other bank, and the table then names the bank
-written. A write with no read in its cycle goes to bank 0. So a 992-word node table takes eight
-macros (four in each bank), and a read and a write can go to any two addresses in the same
-cycle.
+takes two banks of one-port macros and a live value table with one flop per word that names the
+bank holding the word's latest value. The banks are built from ``fakeram7_128x64`` for an array
+of up to 128 words (the flagship id bitmaps) and from ``fakeram_256x64`` for a longer one. In
+every cycle the read goes to the bank that the table names and the write to the other bank, and
+the table then names the bank written. A write with no read in its cycle goes to bank 0. So a
+992-word node table takes eight macros (four in each bank), and a read and a write can go to any
+two addresses in the same cycle.
 
 Both forms of the wrapper behave alike at their ports. A read returns its word in the next cycle
 and ``rdata`` holds it until the next read. A read of the address being written returns the old

@@ -39,11 +39,15 @@ Performance and implementation
    * - The tracker's decision compares take a popcount of stage C flops, not flops directly.
      - Stage C adds the popcounts of its own operation and of the one in stage D and compares both
        against the room flops. The operands are registered one adder level earlier.
-   * - The flagship's layout estimate at synthesis leaves 5 ps.
-     - Its worst path runs from the feedback unit's registered summary hits (``sum_hit_q``), which
-       fan out to every per-cell counter of a kind. The routed feedback layout meets the clock by
-       300 ps and the estimate moved between 5 and 58 ps over the runs of this release, but a copy
-       of the select per counter kind would give margin.
+   * - The flagship's layout estimate at synthesis leaves 22 ps (``make synth``, commit
+       ``ee51e5c``).
+     - Its worst path runs from the feedback unit's registered tick hits (``tick_hit_p5``), which
+       select the per-cell tick counters and also reach the cell logic. The kept-candidate and
+       dropped-set counters, whose shared summary hit (``sum_hit_q``) set the estimate at 5 ps,
+       now take their own copies of it. The estimate moves by tens of ps from one synthesis to the
+       next (0 to 68 ps over the runs of this change, the lowest on an emitter path), and the
+       routed feedback layout meets the clock by 278 ps (``make pnr``, commit ``ee51e5c``). A copy
+       of the tick hit for the counters would give more margin.
    * - Lateness relies on the calendar's stamp counter and on one decision event per popped tick,
        in order.
      - These are checked by assertions only.
@@ -62,7 +66,12 @@ Layout
        Its M4 pins sit on every third track beside the ends of the macro's own supply stripes
        (``pnr/README.rst``), and keeping access vias inside the pins changed nothing. Two banks of
        the one-port ``fakeram_256x64`` route clean, at 5,618 um² of macros per node table
-       against 2,247 um². The flagship emitter's 128-word bitmaps use half of each macro.
+       against 2,247 um². Banks of the one-port ``fakeram7_128x64`` route clean as well
+       (``make pnr``, commit ``14b4568``, no router violation in five unit layouts), but a
+       node table then takes 5,778 um², and its address nets, with eight tiles to a column, missed
+       the clock at synthesis by 56 ps in the flagship and 7 ps in the reduced build
+       (``make synth``, commit ``8745eeb``). Only the flagship emitter's 128-word bitmaps use the
+       short macro, at 1,445 um² against 2,809 um².
    * - A reset loses the contents of a two-port array on macros, and a write during reset is lost
        when a read comes with it.
      - The live value table is reset and names bank 0. The flop arrays of simulation keep their
@@ -72,6 +81,10 @@ Layout
    * - The logic of ``cal_top`` and the wires between units are not laid out.
      - Both builds are past 40,000 cells, so each unit is laid out on its own on the ungated clock.
        The SDC's port budget stands in for the wires between units.
+   * - The reduced budget engine keeps 7.5 ps of hold slack at the fast corner.
+     - Repair aims for 20 ps and stopped short on this unit (``make pnr``, commit ``ee51e5c``),
+       where the release layout kept 22 ps. The slack is positive, so the layout passes, but it
+       leaves little room for the wires between units that are not laid out.
    * - The fast corner times the memories with slow-corner data.
      - The platform's memories have a single Liberty view.
    * - Equivalence is proved unit by unit, and the gate-level tests are functional.

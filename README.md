@@ -98,13 +98,13 @@ A slot of the reduced build is one tick of its one cell.
 | Random slots, reduced build | 20,001 slots, 8,452 plans, 188,733 jobs, 465,196 CE requests, 0 mismatches, 1,943 slots with a drop, 1,624 with a rollback, 1,318 with a common overflow | 20,000 slots | `make test` (`random_slots`, seed 20) |
 | Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.262% for the union, emitter and feedback, 0.196% store, 0 for the rest (the calendar's stamp counter steps in 2.9%) | under 1% | `make test` (`idle_slots`) |
 | Hash engine, candidates per cycle over small descriptors with changing N and Mmax, over descriptors of one candidate each and over the target 1 mix, with no idle cycle in any batch | 0.916, 0.838 and 0.976 | one item (candidate or set-end marker) a cycle | `make test` (hash unit bench, `throughput_small`, `throughput_single` and `throughput_target1`, seed 1) |
-| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +164 ps and +371 ps | 0 or more | `make synth` |
-| Flagship size | 147,121 cells, 35,469 flops, 29 RAM macros, 23,112 um² of cells | | `make synth` |
+| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +242 ps and +272 ps | 0 or more | `make synth` |
+| Flagship size | 147,813 cells, 35,486 flops, 29 RAM macros, 23,157 um² of cells | | `make synth` |
 | Mutants | 42 of 43 killed, 1 waived as equivalent with a reason | at most 2 waived | `make mutants` |
 | RTL line and branch coverage over the test lists, after listed exclusions, and the test plan's cover points | 99.6% of lines, 99.2% of branches, every one of the 24 RTL cover points and of the port covergroup bins hit | 90% | `make coverage` |
 | Admission and rollback in the budget engine with the tracker, two carriers at 16 CCEs per occasion | every bounded proof passes (depths 30 to 46 from reset), and the same properties hold in random simulation | | `make formal` |
-| Layout of each unit of both builds | 14 of 14 unit layouts pass: every net routed, no router violation, positive setup and hold slack at the slow and fast corners, and every routed unit proved equal to its RTL (sources of commit 97bfcb2) | | `make pnr` |
-| Gate-level tests of the synthesized netlists, one top-level test and a start from unknown values | pass in both builds (commit 97bfcb2) | | `make pnr` (gate-level step) |
+| Layout of each unit of both builds | 14 of 14 unit layouts pass: every net routed, no router violation, positive setup and hold slack at the slow and fast corners, and every routed unit proved equal to its RTL (sources of commit ee51e5c for the hash engine, tracker, budget engine, emitter and feedback unit, and of 97bfcb2 for the configuration store and calendar, which have not changed since) | | `make pnr` |
+| Gate-level tests of the synthesized netlists, one top-level test and a start from unknown values | pass in both builds (commit ee51e5c) | | `make pnr` (gate-level step) |
 
 `make pnr` lays out each of the seven units of both builds on its own, from one config
 (`pnr/config.mk`) and one SDC (`syn/cal.sdc`), because both builds are past 40,000 cells at

@@ -372,7 +372,7 @@ flagship build.
      - Yes
    * - Hash
      - Set-up start, kept remainder plus n_CI ×5
-     - ``cal_level_setup.sv:42``
+     - ``cal_level_setup.sv:37``
      - 9 to 5
      - capture register, whose remainders are read from the tag table by the queue head and are 0
        for a common set
@@ -381,7 +381,7 @@ flagship build.
      - Yes
    * - Hash
      - Offset fold, trial minus 4K, 2K or K ×15 (three stages of five lanes)
-     - ``cal_level_setup.sv:63``
+     - ``cal_level_setup.sv:58``
      - 12 to 8
      - the stage's trial value and difference (picked by its registered borrow) and N, all
        registers of the stage before
@@ -390,7 +390,7 @@ flagship build.
      - Yes
    * - Hash
      - Level offset mod K minus K ×5
-     - ``cal_level_setup.sv:151``
+     - ``cal_level_setup.sv:146``
      - 11
      - last-stage registers, the folded remainder in its own register
      - yes, the last stage holds until the stream takes it
@@ -398,7 +398,7 @@ flagship build.
      - Yes
    * - Hash
      - Level minus K ×5
-     - ``cal_level_setup.sv:152``
+     - ``cal_level_setup.sv:147``
      - 11
      - last-stage N register
      - yes, same
@@ -406,7 +406,7 @@ flagship build.
      - Yes
    * - Hash
      - Level remainder minus span ×5
-     - ``cal_level_setup.sv:155``
+     - ``cal_level_setup.sv:150``
      - 9
      - last-stage registers, K mod Mmax picked by its registered borrow, Mmax
      - yes, same
@@ -534,15 +534,15 @@ flagship build.
      - Yes
    * - Budget
      - Variant lookup compares ×32
-     - ``cal_budget_emit.sv:90``
+     - ``cal_budget_emit.sv:74``
      - 9
-     - variant map, lookup registers (``lookup_size0``, ``lookup_size1``, ``lookup_class``)
+     - variant map, lookup registers (``part_lookup``)
      - yes, the lookup registers load only for the set row of the part's carrier
      - yes
      - Yes
    * - Budget
      - Lowest-bit clears of symbols and readers
-     - ``cal_budget_fetch.sv:208``, ``cal_budget_emit.sv:224``
+     - ``cal_budget_fetch.sv:193``, ``cal_budget_emit.sv:210``
      - 14
      - part buffer (picked by ``emit_buffer``), walk registers
      - yes
@@ -614,7 +614,7 @@ flagship build.
      - Yes
    * - Feedback
      - Global counter incrementers ×3
-     - ``cal_fb_events.sv:223``
+     - ``cal_fb_events.sv:231``
      - 32
      - counters, event flops
      - yes
@@ -708,7 +708,7 @@ more in the RTL takes a flop, a state decode or a flop pointer as its select.
        a descriptor
    * - Budget
      - Variant id picks (16-bit one-hot)
-     - ``cal_budget_emit.sv:98``
+     - ``cal_budget_emit.sv:84``
      - the hit vectors are registered after the lookup compares, and the pick is made from those
        flops a cycle later
      - None, complies

@@ -498,4 +498,12 @@ module cal_polar_core (
   assert property (@(posedge clk) disable iff (!rst_n) sel_out_valid |-> !exec_valid);
   assert property (@(posedge clk) disable iff (!rst_n) stop_check |-> info_k <= InfoIdxW'(info_count));
 
+  // Operand isolation: elements of paths that are not live, and above the row's width, hold
+  for (genvar p = 0; p < NumPaths; p++) begin : g_load_check
+    for (genvar e = 0; e < NumPe; e++) begin : g_element
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       load[p][e] |-> live_now[p] && ElemW'(e) < issue_op.count);
+    end
+  end
+
 endmodule

@@ -699,8 +699,23 @@ module cal_polar_search #(
                    dispatch |-> dec_req.table_set == walk_set && dec_req.chan_buffer == walk_chan);
   assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> !setup_busy && !setup_start);
 
-  // Code parameters arrive only for a pass in flight
+  // Code parameters arrive only for a pass in flight, one per issue and in issue order
+  logic [SizeCountW-1:0] params_received;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      params_received <= '0;
+    end else if (take_good) begin
+      params_received <= '0;
+    end else if (params_out_valid) begin
+      params_received <= params_received + 1'b1;
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) params_out_valid |-> params_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   params_out_valid |-> params_received < params_issue
+                   && params_out_tag == SizeIdxW'(params_received));
   assert property (@(posedge clk) disable iff (!rst_n) setup_start |-> walk_params.decodable);
 
   // Entries in order: an outcome always belongs to a live job, and a job ends once

@@ -177,7 +177,9 @@ Throughput and latency
 ``target1`` sends 50 worst-case jobs (AL 16, one size with A = 140, clean codeword, response
 always ready) with every request and packet queued ahead, so the decoder never waits on input.
 The figure is the cycle of the 50th response minus the cycle at which the first request was
-accepted, over 50. It must be at most 1,328 cycles. Then one such job runs on the idle decoder,
+accepted, over 50. It must be at most 1,328 cycles. Set-up and rate recovery of the next job must
+hide behind the current decode, so the core must be clocked (``unit_clk_en`` bit 2) in at least 95%
+of the cycles of that run. Then one such job runs on the idle decoder,
 its request accepted before the first LLR beat is offered. The latency is the first cycle of
 ``rsp_valid`` minus the cycle of the last LLR beat, and it must be at most 1,600 cycles. The log
 gives both figures, the cycles per information bit (over K = 164) and the core cycles of the

@@ -652,6 +652,7 @@ endtask
 // Throughput and latency of worst-case jobs
 task automatic test_target1();
   tb_job jobs[$];
+  longint unsigned core_on = 0;
   longint unsigned first_accept;
   longint unsigned span;
   real per_job;
@@ -662,9 +663,28 @@ task automatic test_target1();
   foreach (jobs[i]) send(jobs[i]);
   wait (u_req.accepted >= 1);
   first_accept = u_req.accept_cycles[0];
+  fork
+    begin : count_core
+      forever begin
+        @(posedge clk);
+        if (unit_clk_en[UnitCore]) core_on++;
+      end
+    end
+  join_none
   wait_idle();
+  disable count_core;
   span = u_rsp.last_cycle - first_accept;
   per_job = real'(span) / 50.0;
+
+  // Set-up and rate recovery of the next job hide behind the current decode, so the core is
+  // clocked in nearly every cycle of the run
+  note($sformatf(
+       "target 1 throughput: core clocked in %0d of %0d cycles (%0.1f%%)",
+       core_on,
+       span,
+       100.0 * real'(core_on) / real'(span)
+       ));
+  check(real'(core_on) >= 0.95 * real'(span), "core idle in more than 5% of the back-to-back run");
   note($sformatf(
        "target 1 throughput: 50 jobs AL 16 A 140, first request accepted at %0d, 50th response at %0d",
        first_accept,

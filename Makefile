@@ -158,7 +158,7 @@ pnr:
 
 # One-line RTL faults of dv/mutants/mutants.tsv, each run against its test on a copy of the tree.
 # A unit's rows run here once that unit's own tests pass.
-MUTANT_UNITS ?= store calendar hash tracker budget emitter feedback
+MUTANT_UNITS ?= store calendar hash tracker budget emitter feedback polar/intake polar/search polar/output
 
 mutants:
 	+OUT=$(BUILD_DIR)/mutants dv/mutants/run.sh $(MUTANT_UNITS)

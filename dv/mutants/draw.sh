@@ -11,12 +11,13 @@ new_ops=(' != ' ' == ' ' || ' ' && ' ' > ' ' >= ' ' >= ' ' - ' ' + ' "1'b0" "1'b
 negation='!([a-z(])'
 control_words='valid|ready|state|busy|idle|pending|full|empty|start|done|squash|overflow|admit|drop|commit|tick|last|credit|hold|stall|wait'
 
-# Body lines of the unit: after the port list, before the assertions, not comments or declarations
+# Body lines of the unit: after the port list, before the first assertion or the simulation-only
+# block, not comments or declarations
 candidates() {
   for file in rtl/"$unit"/*.sv; do
     awk -v file="$file" '
       /^\);/ { body = 1; next }
-      /ifndef SYNTHESIS/ { body = 0 }
+      /ifndef SYNTHESIS|assert property/ { body = 0 }
       body && !/^[[:space:]]*\/\// && !/^[[:space:]]*(logic|localparam|typedef|input|output|import)/ {
         print file "\t" FNR "\t" $0
       }' "$file"

@@ -1,10 +1,15 @@
 # Callington-PDCCH
 
-Callington-PDCCH is a 5G NR PDCCH candidate planner for a smartphone modem. For up to eight serving
-cells it turns each slot's CORESETs and search-space sets into a deduplicated list of blind-decode
-jobs and channel-estimation requests, holds each cell to its firmware limits on monitored
-candidates and non-overlapped CCEs, drops user-specific sets in priority order, and keeps its units
-clocked only in slots that need them. It is written in SystemVerilog for one 425 MHz clock.
+Callington-PDCCH holds two blocks of the PDCCH receiver of a 5G NR smartphone modem, each usable
+on its own and written in SystemVerilog for one 425 MHz clock: the candidate planner and the polar
+decoder, its first companion block.
+
+## Candidate planner
+
+For up to eight serving cells the planner turns each slot's CORESETs and search-space sets into a
+deduplicated list of blind-decode jobs and channel-estimation requests, holds each cell to its
+firmware limits on monitored candidates and non-overlapped CCEs, drops user-specific sets in
+priority order, and keeps its units clocked only in slots that need them.
 
 ```
             APB4                          slot tick
@@ -36,7 +41,7 @@ clocked only in slots that need them. It is written in SystemVerilog for one 425
               +-------------------------+
 ```
 
-## Features
+### Features
 
 - Two builds from one source: the flagship (`cal_flagship`, eight cells, cross-carrier scheduling,
   two 128-bit decode lanes) and the reduced-capability build (`cal_reduced`, one cell, one 64-bit
@@ -62,18 +67,70 @@ clocked only in slots that need them. It is written in SystemVerilog for one 425
 
 The specification is `doc/interface.rst`. `doc/architecture.rst` explains the units,
 `doc/power.rst` the clock gating and arithmetic, `doc/test_plan.rst` the cover points and the
-tests that reach them, `doc/design_review.rst` the review findings and `doc/known_issues.rst` what
-is still open. Layout is described in `pnr/README.rst`.
+tests that reach them and `doc/design_review.rst` the review findings. Layout is described in
+`pnr/README.rst`.
+
+## Polar decoder
+
+The polar decoder (`cal_polar_decoder`) takes one PDCCH candidate at a time, as a request and a
+packet of soft bits, tries the DCI sizes that the request lists with a CRC-aided
+successive-cancellation list decoder of list size 8, and answers with the DCI it found or with
+none. It has its own APB4 registers, clock gates and testbench, and shares only the library
+wrappers of `rtl/lib` with the planner.
+
+```
+ requests ----+
+              v
+ LLR packets ->+-------------+  job   +---------------+ descriptor +----------------+
+ (AXI4-Stream) | intake      |------->| search and    |----------->| list decoder   |
+               | pairing,    |        | code set-up,  |  tables,   | core, L = 8,   |
+               | checks, two |<-------| rate recovery |  channel   | 16 elements a  |
+               | job buffers | buffer | (two channel  |<-----------| path           |
+               +-------------+ free   |  buffers)     |  outcome   +----------------+
+                                      +-------+-------+
+ APB4 --> registers, counters, irq            | entry fill
+                                              v
+                                      +---------------+
+                                      | two response  |--> responses
+                                      | entries       |
+                                      +---------------+
+```
+
+### Features
+
+- Requests with up to four DCI sizes (A from 12 to 140), eight RNTIs with a mask per size and a
+  path-metric limit, and LLR packets of 108 x AL soft bits paired with them in order and by the
+  job id in `tuser`. A packet with another id is discarded and counted.
+- N, rate matching, the pre-frozen set and the information set worked out per size from the rules
+  of TS 38.212, with the information set found by a scan of the reliability sequence at eight
+  entries a cycle. Rate recovery at eight soft bits a cycle into two channel buffers.
+- One shared successive-cancellation schedule for eight paths with 16 min-sum elements each,
+  all-frozen subtrees skipped, a three-cycle decision step and lazy copy of the path LLR memories.
+- A distributed CRC per path with a pass flag and an RNTI mask, absolute saturating metrics, and
+  two exact early stops (no path still passing, and every metric above the limit).
+- The next size and the next job prepared while the current one decodes, responses in request
+  order under backpressure, request and LLR errors answered in order, and sizes with K > E skipped.
+- Three clock-gated units, saturating counters, an interrupt and a C register header
+  (`include/cal_polar_regs.h`).
+
+The specification is `doc/polar/interface.rst`. `doc/polar/architecture.rst` explains the units,
+`doc/polar/test_plan.rst` the tests and the fixed settings of the fixed-point and early-stop
+sweep, and `doc/polar/design_review.rst` the review findings. The standard tables are written by
+`rtl/polar/gen_polar_tables.py`, and the clean codewords of an independent encoder (the py3gpp
+package) by `dv/polar/tests/gen_clean_cases.py`.
+
+The open points of both blocks are listed, block by block, in `doc/known_issues.rst`.
 
 ## Running the checks
 
 ```
 make ci          # lint, elab, test, mutants, coverage and formal: the CI set
 make test        # unit and top-level tests only
-make synth       # synthesis and timing of both builds at the slow corner
+make synth       # synthesis and timing of both planner builds and the decoder, slow corner
 make formal      # proof of admission and rollback in the budget engine
-make coverage    # line and branch coverage of the RTL and the test plan's cover points
-make pnr         # layout, routed equivalence and gate-level tests, outside CI
+make coverage    # line and branch coverage of the planner RTL and its cover points
+make pnr         # layout, routed equivalence and gate-level tests of the planner, outside CI
+make polar-sweep # fixed-point loss and early stop of the decoder's model, outside CI
 ```
 
 `.ci/run` runs `make ci`. The tools that each step uses, and their versions, are listed in
@@ -83,8 +140,12 @@ OpenROAD-flow-scripts, and the other targets do not.
 ## Measured results
 
 Each figure comes from the make target named beside it, on the RTL of this commit unless the row
-says otherwise. A slot of the flagship is a round in which every one of the eight cells ticks once.
-A slot of the reduced build is one tick of its one cell.
+says otherwise.
+
+### Planner
+
+A slot of the flagship is a round in which every one of the eight cells ticks once. A slot of the
+reduced build is one tick of its one cell.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
@@ -113,8 +174,31 @@ Reduced sizes were no option, because the reduced build is already the smallest 
 RTL. The logic of `cal_top` and the wires between units are not laid out. `pnr/README.rst` has the
 flow and the figures, and the open points are listed in `doc/known_issues.rst`.
 
+### Polar decoder
+
+| Result | Figure | Target | Measured by |
+|---|---|---|---|
+| Back-to-back worst-case jobs: AL 16, one size with A = 140, clean codeword, response always ready, 50 jobs | 1,057 cycles a job (6.45 an information bit), core clocked in 99.1% of the cycles | at most 1,328 cycles | `make test` (`polar_decoder target1`) |
+| One such job on an idle decoder, its request accepted before its first LLR beat, last beat to response | 1,284 cycles | at most 1,600 cycles | `make test` (`polar_decoder target1`) |
+| The core alone on that code, descriptor to outcome | 1,047 cycles (6.38 an information bit) | | `make test` (`polar_core throughput`) |
+| Random jobs (every AL, 1 to 4 sizes, random RNTIs and masks, clean, noisy and noise-only LLRs, metric limits, stream gaps, backpressure, errors), every response and counter equal to the reference model's | 20,000 jobs, 0 mismatches: 9,514 found, 9,289 not found, 607 request errors, 590 LLR errors, 347 packets discarded by id, 3,790 sizes skipped, 35,951 decodes | 20,000 jobs | `make test` (`polar_decoder random`, seeds 101 to 120) |
+| Noise-only single-RNTI decodes, every AL | 20,000, none found, all ended by the CRC stop | no DCI found | `make test` (`polar_decoder noise_only`, seeds 201 to 220) |
+| Clean codewords of the independent encoder (py3gpp 0.6.0), every AL and every A that fits | 589 of 589 decoded to their payload and RNTI, and the testbench's encoder gives the same bits for all 589 | all | `make test` (`polar_decoder clean_set`, `polar_model encoder_vs_clean`) |
+| Fixed-point loss at BLER 1% against the same algorithm in floating point, A = 40 at AL 2 and A = 140 at AL 8 | 0.019 dB and 0.016 dB | at most 0.25 dB | `make polar-sweep` |
+| Core cycles of noise-only jobs with the metric limit that costs at most 0.1 dB, against the limit off, the same two codes | 100% and 100% (limits 256 and 496), missed | at most 60% | `make polar-sweep` (model), `make test` (`polar_decoder early_stop`, a listed known failure) |
+| Noise-only decodes without a limit that the CRC stop ended, and after which information bit on average | all 2,000 of each code, after bit 37.6 of 64 and 109.1 of 164 | | `make polar-sweep` |
+| Clock enables over 10,000 cycles without requests | high in 0 cycles | all low | `make test` (`polar_decoder idle_clock`) |
+| Worst setup slack at the slow corner, 425 MHz | +174 ps, +25 ps by the layout estimate | 0 or more | `make synth` |
+| Size | 327,643 cells, 57,647 flops, 2 RAM macros (`fakeram_256x64`), 3 clock gates, 46,516 um² of cells | | `make synth` |
+| Mutants of the intake, search and output | 17 of 18 killed, 1 waived as equivalent with a reason | at most 2 waived | `make mutants` |
+| Mutants of the core, outside `make ci` | 9 of 12 killed, 3 survivors that cannot change an output | | `make mutants MUTANT_UNITS=polar/core` |
+
+The decoder has no coverage figure, proof or layout yet, and its early-stop target is missed.
+These points are listed in `doc/known_issues.rst`.
+
 ## Release
 
-This is release 1.0. Every feature listed above is built, `make pnr` passes for all fourteen unit
-layouts, and the known-issues list holds no missing feature, hang or data corruption. The figures
-above are those of the release, with the make target beside each.
+The planner is at release 1.0. Every feature listed for it is built, `make pnr` passes for all
+fourteen unit layouts, and the known-issues list holds no missing feature, hang or data corruption
+for it. The polar decoder has every listed feature built and tested at its own top level. It is not
+released, because its coverage, proofs, last mutants and layout are still to come.

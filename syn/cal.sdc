@@ -1,4 +1,4 @@
-# Timing constraints for cal_flagship, cal_reduced and their units on ASAP7 (ps, fF)
+# Timing constraints for cal_flagship, cal_reduced, their units and cal_polar_decoder on ASAP7 (ps, fF)
 
 # Clock, 425 MHz
 set clock_period 2353

@@ -19,7 +19,7 @@ set input_min 50
 set output_max [expr {0.30 * $clock_period}]
 set output_min 20
 
-# Only the two tops have test_mode
+# Only the tops have test_mode
 set mode_port [get_ports -quiet test_mode]
 set reset_port [get_ports rst_n]
 set timed_inputs [delete_from_list [all_inputs] [get_ports clk]]

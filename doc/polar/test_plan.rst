@@ -215,10 +215,13 @@ Early stop on the RTL
 
 ``early_stop`` rebuilds the first 200 noise-only frames of a sweep code with the sweep's own
 generator (``ref_sweep_frame``), at the Es/N0 and with the limit of the code's ``chosen`` line of
-the sweep, kept in ``dv/polar/tests/cases/early_stop_chosen.txt``. It decodes them one at a time with the limit off, then again with
-the limit, and counts core cycles (``unit_clk_en`` bit 2 high) for each pass. The test fails when
-the results file has no chosen limit for the code, or when the cycles with the limit are above 60%
-of those without it (target 4). Code 0 is A = 40 at AL 2 and code 1 is A = 140 at AL 8.
+the sweep, kept in ``dv/polar/tests/cases/early_stop_chosen.txt``. It decodes them one at a time
+with the limit off, then again with the limit, and counts core cycles (``unit_clk_en`` bit 2 high)
+for each pass. The test fails when the file has no chosen limit for the code, or when the cycles
+with the limit are above 60% of those without it (target 4). Code 0 is A = 40 at AL 2 and code 1
+is A = 140 at AL 8. ``sweep_frames`` runs the first 100 signal frames of each code at the same
+Es/N0, with the limit off and with the chosen limit, so the RTL decodes a subset of the sweep's
+own frames and every response is compared with the model.
 
 Writes and events in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

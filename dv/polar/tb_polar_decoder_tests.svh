@@ -919,28 +919,15 @@ task automatic test_noise_only();
            ));
 endtask
 
-// Early stop on the RTL: the first +JOBS= noise-only frames of a sweep code (+CODE=0 for A 40 at
-// AL 2, 1 for A 140 at AL 8), rebuilt from the sweep's own generator, each decoded with the limit
-// off and then with the limit and Es/N0 of the code's chosen line in the sweep's results. Core
-// cycles are the cycles with unit_clk_en bit 2 high.
-task automatic test_early_stop();
-  int code_id = 0;
-  int unsigned jobs = 200;
+// The chosen limit and Es/N0 of a sweep code (+CODE=0 for A 40 at AL 2, 1 for A 140 at AL 8), from
+// the sweep's chosen lines
+task automatic read_chosen(input int code_id, output int a, output int al, output int limit,
+                           output real esn0_db, output bit chosen);
   string results = "dv/polar/tests/cases/early_stop_chosen.txt";
   string line;
   int file;
-  int a;
-  int al;
-  int limit;
-  real esn0_db;
-  bit chosen;
-  longint unsigned cycles[2];
-  int unsigned stops[2][3];
-  void'($value$plusargs("CODE=%d", code_id));
-  void'($value$plusargs("JOBS=%d", jobs));
+  chosen = 1'b0;
   void'($value$plusargs("RESULTS=%s", results));
-  start_test(longint'(jobs) * 2 * 3000 + 100000);
-
   file = $fopen(results, "r");
   check(file != 0, $sformatf("cannot read %s", results));
   while (file != 0 && !$feof(
@@ -964,6 +951,71 @@ task automatic test_early_stop();
   end
   if (file != 0) $fclose(file);
   check(chosen, $sformatf("no chosen limit for code %0d in %s", code_id, results));
+endtask
+
+// Signal frames of a sweep code at its BLER-1% Es/N0, decoded on the RTL with the limit off and
+// with the chosen limit, every response compared with the model. The RTL runs this subset of the
+// sweep's frames.
+task automatic test_sweep_frames();
+  int code_id = 0;
+  int unsigned jobs = 100;
+  int a;
+  int al;
+  int limit;
+  real esn0_db;
+  bit chosen;
+  int unsigned found[2];
+  void'($value$plusargs("CODE=%d", code_id));
+  void'($value$plusargs("JOBS=%d", jobs));
+  start_test(longint'(jobs) * 2 * 3000 + 100000);
+  read_chosen(code_id, a, al, limit, esn0_db, chosen);
+  if (!chosen) return;
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int unsigned frame = 0; frame < jobs; frame++) begin
+      tb_job job = new();
+      bit [MaxA-1:0] payload;
+      real llr[];
+      job.req = base_request(code_id == 0 ? 1 : 3, a);
+      job.req.rnti[0] = cal_polar_ref_pkg::RefSweepRnti;
+      job.req.metric_limit = pass == 0 ? 0 : LimitW'(limit);
+      cal_polar_ref_pkg::ref_sweep_frame(code_id, frame, 1'b0, esn0_db, payload, job.llrs, llr);
+      finish_job(job, $sformatf("sweep frame %0d", frame));
+      send(job);
+      wait (u_sb.expected.size() == 0);
+      found[pass] += job.events[EvFound];
+    end
+  end
+  wait_idle();
+  check_counters();
+  note($sformatf(
+       "sweep_frames: A %0d AL %0d, Es/N0 %0.3f dB, %0d frames: %0d found with the limit off, %0d with limit %0d",
+       a,
+       al,
+       esn0_db,
+       jobs,
+       found[0],
+       found[1],
+       limit
+       ));
+endtask
+
+// Early stop on the RTL: the first +JOBS= noise-only frames of a sweep code, rebuilt from the
+// sweep's own generator, each decoded with the limit off and then with the limit and Es/N0 of the
+// code's chosen line. Core cycles are the cycles with unit_clk_en bit 2 high.
+task automatic test_early_stop();
+  int code_id = 0;
+  int unsigned jobs = 200;
+  int a;
+  int al;
+  int limit;
+  real esn0_db;
+  bit chosen;
+  longint unsigned cycles[2];
+  int unsigned stops[2][3];
+  void'($value$plusargs("CODE=%d", code_id));
+  void'($value$plusargs("JOBS=%d", jobs));
+  start_test(longint'(jobs) * 2 * 3000 + 100000);
+  read_chosen(code_id, a, al, limit, esn0_db, chosen);
   if (!chosen) return;
   note($sformatf(
        "early_stop: A %0d AL %0d, limit %0d, Es/N0 %0.3f dB, %0d noise-only frames",
@@ -1131,6 +1183,7 @@ task automatic run_test(string name);
     "random": test_random();
     "noise_only": test_noise_only();
     "early_stop": test_early_stop();
+    "sweep_frames": test_sweep_frames();
     "reset_random": test_reset_random();
     "test_mode": test_test_mode();
     "clean_set": test_clean_set();

@@ -186,6 +186,7 @@ flow and the figures, and the open points are listed in `doc/known_issues.rst`.
 | Clean codewords of the independent encoder (py3gpp 0.6.0), every AL and every A that fits | 589 of 589 decoded to their payload and RNTI, and the testbench's encoder gives the same bits for all 589 | all | `make test` (`polar_decoder clean_set`, `polar_model encoder_vs_clean`) |
 | Fixed-point loss at BLER 1% against the same algorithm in floating point, A = 40 at AL 2 and A = 140 at AL 8 | 0.019 dB and 0.016 dB | at most 0.25 dB | `make polar-sweep` |
 | Core cycles of noise-only jobs with the metric limit that costs at most 0.1 dB, against the limit off, the same two codes | 100% and 100% (limits 256 and 496), missed | at most 60% | `make polar-sweep` (model), `make test` (`polar_decoder early_stop`, a listed known failure) |
+| The first 100 signal frames of each sweep code at its BLER-1% Es/N0, on the RTL, with the limit off and on | 400 responses equal to the model's, 98 and 97 found (A = 40), 99 and 99 (A = 140) | | `make test` (`polar_decoder sweep_frames`) |
 | Noise-only decodes without a limit that the CRC stop ended, and after which information bit on average | all 2,000 of each code, after bit 37.6 of 64 and 109.1 of 164 | | `make polar-sweep` |
 | Clock enables over 10,000 cycles without requests | high in 0 cycles | all low | `make test` (`polar_decoder idle_clock`) |
 | Worst setup slack at the slow corner, 425 MHz | +174 ps, +25 ps by the layout estimate | 0 or more | `make synth` |

@@ -45,6 +45,21 @@ module tb_polar_model;
     return text;
   endfunction
 
+  // One entry of a CRC table against the generator polynomial, a case for the table's writer if not
+  function automatic void check_table_entry(string name, int index, bit [23:0] seen,
+                                            bit [23:0] expected);
+    check(seen == expected, $sformatf("%s[%0d] = %h, expected %h", name, index, seen, expected));
+    if (seen != expected) begin
+      setup_case($sformatf(
+                 "%s[%0d] is 24'h%h, the generator polynomial gives 24'h%h",
+                 name,
+                 index,
+                 seen,
+                 expected
+                 ));
+    end
+  endfunction
+
   // CRC columns and the code parameters of the specification's examples
   task automatic test_constants();
     ref_code_t code;
@@ -53,44 +68,10 @@ module tb_polar_model;
     check(ref_crc_col(1) == 24'h9CCBEB, "col(1) differs from 24'h9CCBEB");
     check(ref_crc_start(40) == 24'hBF88F4, "S0(40) differs from 24'hBF88F4");
     for (int t = 0; t < 164; t++) begin
-      if (cal_polar_tables_pkg::CrcColumn[t] != ref_crc_col(t)) begin
-        check(1'b0, $sformatf(
-              "CrcColumn[%0d] = %h, expected %h",
-              t,
-              cal_polar_tables_pkg::CrcColumn[t],
-              ref_crc_col(
-                  t
-              )
-              ));
-        setup_case($sformatf(
-                   "CrcColumn[%0d] is 24'h%h, the generator polynomial gives 24'h%h",
-                   t,
-                   cal_polar_tables_pkg::CrcColumn[t],
-                   ref_crc_col(
-                       t
-                   )
-                   ));
-      end else passed++;
+      check_table_entry("CrcColumn", t, cal_polar_tables_pkg::CrcColumn[t], ref_crc_col(t));
     end
     for (int a = 0; a <= 140; a++) begin
-      if (cal_polar_tables_pkg::CrcStart[a] != ref_crc_start(a)) begin
-        check(1'b0, $sformatf(
-              "CrcStart[%0d] = %h, expected %h",
-              a,
-              cal_polar_tables_pkg::CrcStart[a],
-              ref_crc_start(
-                  a
-              )
-              ));
-        setup_case($sformatf(
-                   "CrcStart[%0d] is 24'h%h, the generator polynomial gives 24'h%h",
-                   a,
-                   cal_polar_tables_pkg::CrcStart[a],
-                   ref_crc_start(
-                       a
-                   )
-                   ));
-      end else passed++;
+      check_table_entry("CrcStart", a, cal_polar_tables_pkg::CrcStart[a], ref_crc_start(a));
     end
 
     // N and rate matching against the specification's table

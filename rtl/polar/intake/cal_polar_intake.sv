@@ -71,21 +71,6 @@ module cal_polar_intake #(
     ModeDiscard
   } mode_e;
 
-  // Request checks
-  function automatic logic request_error(
-      logic [LogAlW-1:0] al_log2, logic [NumSizesW-1:0] num_sizes,
-      logic [MaxSizes-1:0][AW-1:0] size_a, logic [MaxSizes-1:0][NumRntis-1:0] rnti_mask);
-    logic error;
-    error = al_log2 > LogAlW'(MaxLogAl) || num_sizes == '0 || num_sizes > NumSizesW'(MaxSizes);
-    for (int size = 0; size < MaxSizes; size++) begin
-      if (NumSizesW'(size) < num_sizes) begin
-        error = error || size_a[size] < AW'(MinA) || size_a[size] > AW'(MaxA)
-            || rnti_mask[size] == '0;
-      end
-    end
-    return error;
-  endfunction
-
   // Packet shape of an AL: E = 108 x AL soft bits in ceil(E/8) beats
   function automatic logic [BeatW-1:0] last_beat_index(logic [LogAlW-1:0] al_log2);
     logic [BeatW+BeatShift-1:0] llrs;
@@ -134,7 +119,7 @@ module cal_polar_intake #(
 
   assign waiting_in.job_id = req.job_id;
   assign waiting_in.al_log2 = req.al_log2;
-  assign waiting_in.req_error = request_error(
+  assign waiting_in.req_error = bad_request(
       req.al_log2, req.num_sizes, req.size_a, req.rnti_mask
   );
 

@@ -659,21 +659,7 @@ module cal_polar_search #(
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> entry_open[fill_entry]);
 
   // A good job arrives with a well-formed request
-  function automatic logic request_fits(logic [LogAlW-1:0] al_log2, logic [NumSizesW-1:0] num_sizes,
-                                        logic [MaxSizes-1:0][AW-1:0] size_a,
-                                        logic [MaxSizes-1:0][NumRntis-1:0] rnti_mask);
-    logic fits;
-    fits = al_log2 <= LogAlW'(MaxLogAl) && num_sizes != '0 && num_sizes <= NumSizesW'(MaxSizes);
-    for (int size = 0; size < MaxSizes; size++) begin
-      if (NumSizesW'(size) < num_sizes) begin
-        fits = fits && size_a[size] >= AW'(MinA) && size_a[size] <= AW'(MaxA)
-            && rnti_mask[size] != '0;
-      end
-    end
-    return fits;
-  endfunction
-
-  assert property (@(posedge clk) disable iff (!rst_n) take_good |-> request_fits(
+  assert property (@(posedge clk) disable iff (!rst_n) take_good |-> !bad_request(
       job_req.al_log2, job_req.num_sizes, job_req.size_a, job_req.rnti_mask
   ));
 

@@ -11,19 +11,28 @@ set top [dict get $options top]
 set out [dict get $options out]
 file mkdir $out
 
-# Sources of the file list, one path a line
+# Sources of the file list, one path a line, and its include folders (+incdir+DIR)
 proc read_file_list {path} {
   set sources {}
+  set includes {}
   set channel [open $path r]
   foreach line [split [read $channel] "\n"] {
     set line [string trim $line]
     if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
       continue
     }
+    if {[string match "+incdir+*" $line]} {
+      foreach dir [lrange [split $line +] 2 end] {
+        if {$dir ne ""} {
+          lappend includes $dir
+        }
+      }
+      continue
+    }
     lappend sources $line
   }
   close $channel
-  return $sources
+  return [list $sources $includes]
 }
 
 # Libraries
@@ -48,8 +57,11 @@ set_reset_inputs rst_n
 foreach parameter [dict get $options parameters] {
   read_rtl -parameter $parameter
 }
-read_rtl -top $top -define CAL_ASAP7_MACROS -define CAL_ASAP7_CELLS -ignore_assertions \
-  [read_file_list [dict get $options files]]
+lassign [read_file_list [dict get $options files]] sources includes
+foreach dir $includes {
+  read_rtl -include $dir
+}
+read_rtl -top $top -define CAL_ASAP7_MACROS -define CAL_ASAP7_CELLS -ignore_assertions $sources
 read_sdc [dict get $options sdc]
 
 # A unit built for the layout keeps its stages, which guide the equivalence check

@@ -1,3 +1,4 @@
++incdir+rtl/polar
 rtl/lib/cal_bits_pkg.sv
 rtl/polar/cal_polar_pkg.sv
 rtl/polar/cal_polar_tables_pkg.sv

@@ -1,3 +1,4 @@
++incdir+rtl/polar
 rtl/polar/cal_polar_pkg.sv
 rtl/polar/cal_polar_tables_pkg.sv
 dv/polar/model/cal_polar_ref_pkg.sv

@@ -1,4 +1,6 @@
 // Configuration, records and constants of the polar decoder
+`include "cal_polar_typedef.svh"
+
 package cal_polar_pkg;
 
   // Build configuration
@@ -128,29 +130,6 @@ package cal_polar_pkg;
     EndMetricStop = 2'd2
   } decode_end_e;
 
-  // Request and response at the ports
-  typedef struct packed {
-    logic [JobIdW-1:0]                      job_id;
-    logic [LogAlW-1:0]                      al_log2;
-    logic [NumSizesW-1:0]                   num_sizes;
-    logic [MaxSizes-1:0][AW-1:0]            size_a;
-    logic [MaxSizes-1:0][NumRntis-1:0]      rnti_mask;
-    logic [NumRntis-1:0][RntiW-1:0]         rnti;
-    logic [LimitW-1:0]                      metric_limit;
-  } req_t;
-
-  typedef struct packed {
-    logic [JobIdW-1:0]   job_id;
-    status_e             status;
-    logic [SizeIdxW-1:0] size_index;
-    logic [RntiIdxW-1:0] rnti_index;
-    logic [AW-1:0]       a;
-    logic [MaxA-1:0]     payload;
-    logic [MetricW-1:0]  metric;
-    logic [MaxSizes-1:0] sizes_skipped;
-    logic [MaxSizes-1:0] sizes_decoded;
-  } rsp_t;
-
   // Search to rate recovery: fill one channel buffer from one job buffer
   typedef struct packed {
     logic              job_buffer;
@@ -166,47 +145,9 @@ package cal_polar_pkg;
     logic [RoleIdxW-1:0] index;
   } role_t;
 
-  // One set of code tables. zero is the all-frozen map of the tree as a heap: bit 512 + i is leaf
-  // i, bit h is the AND of bits 2h and 2h + 1, and the root of a code of size 2^n is bit 2^(9-n).
-  typedef struct packed {
-    logic [NodeMapW-1:0] zero;
-    role_t [MaxK-1:0]    role;
-  } code_table_t;
-
-  // Search to core: one size to decode
-  typedef struct packed {
-    logic                           table_set;
-    logic                           chan_buffer;
-    logic [LogNW-1:0]               log_n;
-    logic [AW-1:0]                  a;
-    logic [KW-1:0]                  k;
-    logic [CrcW-1:0]                crc_start;
-    logic [NumRntis-1:0][RntiW-1:0] rnti;
-    logic [NumRntis-1:0]            rnti_mask;
-    logic [LimitW-1:0]              metric_limit;
-  } decode_req_t;
-
-  // Core to search: outcome of one size
-  typedef struct packed {
-    decode_end_e         end_kind;
-    logic [InfoIdxW-1:0] stop_bit;
-    logic [RntiIdxW-1:0] rnti_index;
-    logic [MetricW-1:0]  metric;
-    logic [MaxA-1:0]     payload;
-  } decode_rsp_t;
-
-  // Counted events of one cycle. sizes_skipped is a count, the others are single events.
-  typedef struct packed {
-    logic                job;
-    logic                decode;
-    logic                found;
-    logic                crc_stop;
-    logic                metric_stop;
-    logic [SizeIdxW:0]   sizes_skipped;
-    logic                req_error;
-    logic                llr_error;
-    logic                id_discard;
-  } events_t;
+  // Records of the shipped build
+  `CAL_POLAR_TYPEDEF_PORTS(PolarCfg)
+  `CAL_POLAR_TYPEDEF_INTERNAL(PolarCfg, MaxLogN)
 
   // Request checks of the specification, shared by the intake and the search's assertions
   function automatic logic bad_request(

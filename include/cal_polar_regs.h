@@ -2,6 +2,14 @@
 #ifndef CAL_POLAR_REGS_H
 #define CAL_POLAR_REGS_H
 
+/*
+ * Read timing: a transfer takes two cycles, setup and access, with no wait state. A read returns
+ * the register as it stood in its setup cycle, so it includes every write completed before that
+ * cycle and every event counted up to the cycle before it. A read right after a write to the same
+ * register returns the written value. An access already in its access phase when the reset ends
+ * gets one wait state.
+ */
+
 /* Identification and build */
 #define CAL_POLAR_REG_ID                    0x000u
 #define CAL_POLAR_ID_VALUE                  0x504F4C52u

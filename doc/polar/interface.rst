@@ -446,10 +446,9 @@ request has, and are discarded by the id rule.
 Registers
 ---------
 
-The registers sit on a 12-bit APB4 byte address space. Every access completes in its access
-phase (``pready`` high) outside reset. An access to an unlisted address, or a write to a read-only
-register, completes with ``pslverr`` high, reads 0 and changes nothing. ``pstrb`` is ignored, and
-every write is a whole word.
+The registers sit on a 12-bit APB4 byte address space. An access to an unlisted address, or a
+write to a read-only register, completes with ``pslverr`` high, reads 0 and changes nothing.
+``pstrb`` is ignored, and every write is a whole word.
 
 .. list-table::
    :header-rows: 1
@@ -523,6 +522,40 @@ decode ends in exactly one of found, CRC stop and metric stop, so ``DECODES`` eq
 ``IRQ_STATUS`` may be updated some cycles before the response that they concern is offered, and
 are complete for every response sent once ``STATUS.idle`` reads 1. ``irq`` is high while any bit of
 ``IRQ_STATUS`` is set together with its enable.
+
+Register timing
+~~~~~~~~~~~~~~~
+
+``prdata``, ``pslverr`` and ``pready`` come straight from flops. The decoder looks at ``paddr`` and
+``pwrite`` in the setup cycle of a transfer (``psel`` high, ``penable`` low) and registers the read
+value and the error flag at the end of it. The access phase then lasts one cycle, so a transfer
+takes two cycles, and transfers may follow each other with no idle cycle between them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Timing
+   * - ``pready``
+     - High in the access cycle that completes a transfer, low in every other cycle.
+   * - ``prdata``
+     - The read value in the completing cycle of a read without error, 0 in every other cycle.
+   * - ``pslverr``
+     - The error flag in the completing cycle of a transfer, low in every other cycle.
+
+A read returns the register as it stands during the read's setup cycle. It includes every event
+counted up to the cycle before the setup cycle, and every write that completed before the setup
+cycle. For example, a read whose setup cycle directly follows the completing cycle of a write to
+the same register returns the written value (0 after a counter write, the new enable bits after an
+``IRQ_ENABLE`` write). An event in the setup cycle or in the access cycle of a read is not in that
+read's value, and is counted in the register for the next one. ``STATUS`` is sampled in the setup
+cycle too. A write acts at the end of its completing cycle.
+
+A transfer whose setup cycle is the first cycle after the synchronized reset rises is served
+normally and completes in the second cycle after the reset, and a read returns the reset value of
+the register. A requester may also keep ``psel`` high through the reset. When the first cycle after
+the reset is already in the access phase, that cycle is a wait state (``pready`` low) in which the
+register is sampled, and the transfer completes in the next cycle.
 
 Where requests meet
 -------------------

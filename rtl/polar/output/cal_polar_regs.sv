@@ -1,34 +1,40 @@
 // Polar decoder APB4 registers, counters and interrupt
 //
-// Every access completes in its access phase. Reads are decoded from the address straight to
-// prdata, and writes act at the end of the access phase. A counter write and an event in the same
-// cycle leave the counter at 0, while an IRQ_STATUS clear and a set of the same bit leave it set.
-module cal_polar_regs (
-    input  logic                                clk,
-    input  logic                                rst_n,
+// The register is sampled at the end of the setup phase and the read data, the error flag and
+// pready all leave from flops, so an access takes two cycles with no wait state. Writes act at the
+// end of the access phase. A counter write and an event in the same cycle leave the counter at 0,
+// while an IRQ_STATUS clear and a set of the same bit leave it set.
+`include "cal_polar_typedef.svh"
 
-    input  logic [cal_polar_pkg::ApbAddrW-1:0]  paddr,
-    input  logic                                psel,
-    input  logic                                penable,
-    input  logic                                pwrite,
-    input  logic [31:0]                         pwdata,
-    input  logic [3:0]                          pstrb,
-    input  logic [2:0]                          pprot,
-    output logic [31:0]                         prdata,
-    output logic                                pready,
-    output logic                                pslverr,
+module cal_polar_regs #(
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    parameter type events_t = cal_polar_pkg::events_t
+) (
+    input logic clk,
+    input logic rst_n,
 
-    input  cal_polar_pkg::events_t              events,
-    input  logic                                status_idle,
-    input  logic                                status_core_busy,
-    input  logic                                status_rsp_pending,
-    output logic                                irq
+    input  logic [cal_polar_pkg::ApbAddrW-1:0] paddr,
+    input  logic                               psel,
+    input  logic                               penable,
+    input  logic                               pwrite,
+    input  logic [                       31:0] pwdata,
+    input  logic [                        3:0] pstrb,
+    input  logic [                        2:0] pprot,
+    output logic [                       31:0] prdata,
+    output logic                               pready,
+    output logic                               pslverr,
+
+    input  events_t events,
+    input  logic    status_idle,
+    input  logic    status_core_busy,
+    input  logic    status_rsp_pending,
+    output logic    irq
 );
 
   import cal_polar_pkg::*;
 
   localparam int unsigned CounterIdxW = $clog2(NumCounters);
-  localparam int unsigned IncrementW = SizeIdxW + 1;
+  localparam int unsigned IncrementW = `CAL_POLAR_INDEX_W(Cfg.Sizes) + 1;
 
   // Counters in address order from RegCntJobs
   localparam int unsigned CountJobs = 0;
@@ -42,16 +48,18 @@ module cal_polar_regs (
   localparam int unsigned CountIdDiscards = 8;
 
   localparam logic [31:0] BuildValue = {
-    4'(PolarCfg.IntBits),
-    4'(PolarCfg.ChanBits),
-    4'(PolarCfg.Rntis),
-    4'(PolarCfg.Sizes),
-    8'(PolarCfg.PePerPath),
-    8'(PolarCfg.ListSize)
+    4'(Cfg.IntBits),
+    4'(Cfg.ChanBits),
+    4'(Cfg.Rntis),
+    4'(Cfg.Sizes),
+    8'(Cfg.PePerPath),
+    8'(Cfg.ListSize)
   };
 
   // Address decode
   logic                                 access;
+  logic                                 sample;
+  logic                                 held;
   logic                                 write_access;
   logic                                 listed;
   logic                                 read_only;
@@ -63,8 +71,10 @@ module cal_polar_regs (
   logic [    NumIrqs-1:0]               irq_enable;
   logic [NumCounters-1:0][CounterW-1:0] counter;
 
+  // An access phase that was not sampled (its setup phase fell in reset) samples and waits a cycle
   assign access = psel && penable;
-  assign write_access = access && pwrite;
+  assign sample = psel && (!penable || !held);
+  assign write_access = access && held && pwrite;
 
   always_comb begin
     listed = 1'b1;
@@ -101,9 +111,20 @@ module cal_polar_regs (
     endcase
   end
 
-  assign pready  = 1'b1;
-  assign pslverr = access && (!listed || (pwrite && read_only));
-  assign prdata  = access && !pwrite && listed ? read_value : '0;
+  // Read data and error flag of the sampled access
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held    <= 1'b0;
+      prdata  <= '0;
+      pslverr <= 1'b0;
+    end else begin
+      held    <= sample;
+      prdata  <= sample && !pwrite && listed ? read_value : '0;
+      pslverr <= sample && (!listed || (pwrite && read_only));
+    end
+  end
+
+  assign pready = held;
 
   // Interrupt status and enable
   logic [NumIrqs-1:0] irq_set;
@@ -185,10 +206,14 @@ module cal_polar_regs (
   assign unused_inputs = ^{pstrb, pprot, pwdata[31:NumIrqs]};
 
 `ifndef SYNTHESIS
-  // Every access completes at once, and an error access reads 0
-  assert property (@(posedge clk) disable iff (!rst_n) pready);
+  // Two-cycle transfers, and read data only in the completing cycle of a good read. The sampled
+  // rst_n in the antecedents leaves out the cycle in which the reset is released, because disable
+  // iff sees the new value while the flops still take the reset at that edge.
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && psel && !penable |=> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && access && !held |=> pready);
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) !access |-> !pslverr && prdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !pready |-> !pslverr && prdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> access);
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(
       {paddr, pwrite, pwdata}
@@ -200,7 +225,7 @@ module cal_polar_regs (
   )) == $past(
       irq_set
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) int'(events.sizes_skipped) <= MaxSizes);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(events.sizes_skipped) <= Cfg.Sizes);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pready, pslverr, irq}));
 `endif
 

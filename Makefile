@@ -5,6 +5,9 @@ include syn/asap7.mk
 BUILDS := flagship reduced
 # Tops checked by lint, elaboration and synthesis: both planner builds and the polar decoder
 TOPS := $(BUILDS) polar_decoder
+# Lint and elaboration also check the polar decoder at a second configuration, whose wrapper and
+# file list sit in lint/ because it is no shipped build
+CHECK_TOPS := $(TOPS) polar_decoder_l4
 BUILD_DIR := build
 JOBS ?= $(shell nproc)
 
@@ -78,10 +81,11 @@ check-tools:
 
 lint:
 	@passed=0; failed=0; \
-	for build in $(TOPS); do \
+	for build in $(CHECK_TOPS); do \
 	  echo "lint $$build"; \
-	  if verilator --lint-only -Wall lint/verilator.vlt -f rtl/$$build.f --top-module cal_$$build \
-	     && slang -q -f rtl/$$build.f --top cal_$$build; then \
+	  list=rtl/$$build.f; [ -f $$list ] || list=lint/$$build.f; \
+	  if verilator --lint-only -Wall lint/verilator.vlt -f $$list --top-module cal_$$build \
+	     && slang -q -f $$list --top cal_$$build; then \
 	    passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
@@ -89,9 +93,10 @@ lint:
 
 elab:
 	@passed=0; failed=0; \
-	for build in $(TOPS); do \
+	for build in $(CHECK_TOPS); do \
 	  echo "elab $$build"; \
-	  if $(ELAB_RUN) --top cal_$$build -f rtl/$$build.f; then \
+	  list=rtl/$$build.f; [ -f $$list ] || list=lint/$$build.f; \
+	  if $(ELAB_RUN) --top cal_$$build -f $$list; then \
 	    passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \

@@ -7,6 +7,8 @@ lint_off -rule SYNCASYNCNET
 // The packages hold the constants of both builds and the whole register map, not all used by one build
 lint_off -rule UNUSEDPARAM -file "*rtl/cal_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/cal_regs_pkg.sv"
+// The polar package keeps the sizes of the shipped build for the testbenches and the model, while the units take theirs from the configuration
+lint_off -rule UNUSEDPARAM -file "*rtl/polar/cal_polar_pkg.sv"
 // The reduced job record drops fields on purpose, and the address decode looks only at the upper bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cal_pkg.sv" -match "*pack_job_reduced*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cal_pkg.sv" -match "*'info'*"

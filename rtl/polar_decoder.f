@@ -6,6 +6,7 @@ rtl/lib/cal_fifo.sv
 rtl/lib/cal_ram_1p.sv
 rtl/lib/cal_clock_gate.sv
 rtl/lib/cal_reset_sync.sv
+rtl/polar/intake/cal_polar_req_check.sv
 rtl/polar/intake/cal_polar_intake.sv
 rtl/polar/search/cal_polar_chan_buffer.sv
 rtl/polar/search/cal_polar_rate.sv

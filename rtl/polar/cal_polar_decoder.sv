@@ -4,50 +4,65 @@
 // while the response entries and the registers run on the free clock. Every valid and ready that
 // leaves a gated unit is masked with that unit's enable, so no handshake completes on a side whose
 // clock is stopped.
+`include "cal_polar_typedef.svh"
+
 module cal_polar_decoder #(
     parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
     parameter type req_t = cal_polar_pkg::req_t,
     parameter type rsp_t = cal_polar_pkg::rsp_t
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    test_mode,
+    input logic clk,
+    input logic rst_n,
+    input logic test_mode,
 
     // APB4 completer
-    input  logic [cal_polar_pkg::ApbAddrW-1:0]      paddr,
-    input  logic                                    psel,
-    input  logic                                    penable,
-    input  logic                                    pwrite,
-    input  logic [31:0]                             pwdata,
-    input  logic [3:0]                              pstrb,
-    input  logic [2:0]                              pprot,
-    output logic [31:0]                             prdata,
-    output logic                                    pready,
-    output logic                                    pslverr,
+    input  logic [cal_polar_pkg::ApbAddrW-1:0] paddr,
+    input  logic                               psel,
+    input  logic                               penable,
+    input  logic                               pwrite,
+    input  logic [                       31:0] pwdata,
+    input  logic [                        3:0] pstrb,
+    input  logic [                        2:0] pprot,
+    output logic [                       31:0] prdata,
+    output logic                               pready,
+    output logic                               pslverr,
 
     // Requests
-    input  logic                                    req_valid,
-    output logic                                    req_ready,
-    input  req_t                                    req,
+    input  logic req_valid,
+    output logic req_ready,
+    input  req_t req,
 
     // LLR packets
-    input  logic                                    llr_tvalid,
-    output logic                                    llr_tready,
-    input  logic [63:0]                             llr_tdata,
-    input  logic [7:0]                              llr_tkeep,
-    input  logic                                    llr_tlast,
-    input  logic [15:0]                             llr_tuser,
+    input  logic        llr_tvalid,
+    output logic        llr_tready,
+    input  logic [63:0] llr_tdata,
+    input  logic [ 7:0] llr_tkeep,
+    input  logic        llr_tlast,
+    input  logic [15:0] llr_tuser,
 
     // Responses
-    output logic                                    rsp_valid,
-    input  logic                                    rsp_ready,
-    output rsp_t                                    rsp,
+    output logic rsp_valid,
+    input  logic rsp_ready,
+    output rsp_t rsp,
 
     output logic                                    irq,
     output logic [cal_polar_pkg::NumGatedUnits-1:0] unit_clk_en
 );
 
   import cal_polar_pkg::*;
+
+  `CAL_POLAR_TYPEDEF_INTERNAL(Cfg, MaxLogN)
+
+  localparam int unsigned SizeIndexW = `CAL_POLAR_INDEX_W(Cfg.Sizes);
+  localparam int unsigned BufferWidth = LlrsPerBeat * Cfg.LlrBits;
+
+  // Limits of the units outside the core: eight LLRs of 8 bits a beat, num_sizes and the BUILD
+  // register fields, and channel LLRs no wider than the port's
+  if (Cfg.LlrBits != 8 || Cfg.ChanBits < 2 || Cfg.ChanBits > Cfg.LlrBits || Cfg.Sizes < 1
+      || Cfg.Sizes > 7 || Cfg.Rntis < 1 || Cfg.Rntis > 15 || Cfg.IntBits > 15
+      || Cfg.ListSize > 255 || Cfg.PePerPath > 255) begin : g_config_error
+    $error("cal_polar_decoder: configuration out of range");
+  end
 
   // Reset and clocks
   logic                     rst_n_sync;
@@ -77,71 +92,71 @@ module cal_polar_decoder #(
   assign unit_clk_en = power_enable | {NumGatedUnits{test_mode}};
 
   // Intake outputs
-  logic                                        intake_req_ready;
-  logic                                        intake_llr_tready;
-  logic                                        job_valid;
-  req_t                                        job_req;
-  status_e                                     job_status;
-  logic                                        job_buffer;
-  logic        [JobBufferWidth-1:0]            jb_rdata;
-  logic                                        intake_ev_job;
-  logic                                        intake_ev_req_error;
-  logic                                        intake_ev_llr_error;
-  logic                                        intake_ev_id_discard;
-  logic                                        intake_idle;
+  logic                                             intake_req_ready;
+  logic                                             intake_llr_tready;
+  logic                                             job_valid;
+  req_t                                             job_req;
+  status_e                                          job_status;
+  logic                                             job_buffer;
+  logic        [ BufferWidth-1:0]                   jb_rdata;
+  logic                                             intake_ev_job;
+  logic                                             intake_ev_req_error;
+  logic                                             intake_ev_llr_error;
+  logic                                             intake_ev_id_discard;
+  logic                                             intake_idle;
 
   // Search and rate recovery outputs
-  logic                                        job_ready;
-  logic                                        release_valid;
-  logic                                        release_buffer;
-  logic                                        rate_valid;
-  logic                                        rate_ready;
-  rate_req_t                                   rate_req;
-  logic                                        rate_done;
-  logic                                        dec_valid;
-  decode_req_t                                 dec_req;
-  code_table_t [  NumTableSets-1:0]            tables;
-  logic                                        out_ready;
-  logic                                        alloc_valid;
-  logic                                        fill_valid;
-  logic                                        fill_entry;
-  rsp_t                                        fill_rsp;
-  logic                                        search_ev_decode;
-  logic                                        search_ev_found;
-  logic                                        search_ev_crc_stop;
-  logic                                        search_ev_metric_stop;
-  logic        [        SizeIdxW:0]            search_ev_sizes_skipped;
-  logic                                        search_idle;
-  logic                                        jb_read;
-  logic                                        jb_buffer;
-  logic        [         BeatW-1:0]            jb_addr;
-  logic        [   ChanRowLlrs-1:0][ChanW-1:0] chan_llr_a;
-  logic        [   ChanRowLlrs-1:0][ChanW-1:0] chan_llr_b;
-  logic                                        rate_idle;
+  logic                                             job_ready;
+  logic                                             release_valid;
+  logic                                             release_buffer;
+  logic                                             rate_valid;
+  logic                                             rate_ready;
+  rate_req_t                                        rate_req;
+  logic                                             rate_done;
+  logic                                             dec_valid;
+  decode_req_t                                      dec_req;
+  code_table_t [NumTableSets-1:0]                   tables;
+  logic                                             out_ready;
+  logic                                             alloc_valid;
+  logic                                             fill_valid;
+  logic                                             fill_entry;
+  rsp_t                                             fill_rsp;
+  logic                                             search_ev_decode;
+  logic                                             search_ev_found;
+  logic                                             search_ev_crc_stop;
+  logic                                             search_ev_metric_stop;
+  logic        [    SizeIndexW:0]                   search_ev_sizes_skipped;
+  logic                                             search_idle;
+  logic                                             jb_read;
+  logic                                             jb_buffer;
+  logic        [       BeatW-1:0]                   jb_addr;
+  logic        [ ChanRowLlrs-1:0][Cfg.ChanBits-1:0] chan_llr_a;
+  logic        [ ChanRowLlrs-1:0][Cfg.ChanBits-1:0] chan_llr_b;
+  logic                                             rate_idle;
 
   // Core outputs
-  logic                                        dec_ready;
-  logic                                        chan_buffer;
-  logic        [      ChanRowW-1:0]            chan_row_a;
-  logic        [      ChanRowW-1:0]            chan_row_b;
-  logic                                        out_valid;
-  decode_rsp_t                                 out_rsp;
-  logic                                        core_idle;
+  logic                                             dec_ready;
+  logic                                             chan_buffer;
+  logic        [    ChanRowW-1:0]                   chan_row_a;
+  logic        [    ChanRowW-1:0]                   chan_row_b;
+  logic                                             out_valid;
+  decode_rsp_t                                      out_rsp;
+  logic                                             core_idle;
 
   // Output entry outputs
-  logic                                        alloc_ready;
-  logic                                        alloc_entry;
-  logic                                        entries_rsp_valid;
-  logic                                        output_idle;
+  logic                                             alloc_ready;
+  logic                                             alloc_entry;
+  logic                                             entries_rsp_valid;
+  logic                                             output_idle;
 
   // Clock enables. A unit is clocked while it has work or an input for it is valid. The terms
   // use the raw outputs of the other gated units: a stopped unit is idle and offers nothing, and
   // masked terms would close a loop through the enables.
-  logic                                        intake_busy;
-  logic                                        intake_enable;
-  logic                                        search_enable;
-  logic                                        core_enable;
-  logic                                        in_reset;
+  logic                                             intake_busy;
+  logic                                             intake_enable;
+  logic                                             search_enable;
+  logic                                             core_enable;
+  logic                                             in_reset;
 
   assign intake_busy = !intake_idle;
   assign intake_enable = intake_busy || req_valid || llr_tvalid || jb_read || release_valid;
@@ -191,6 +206,7 @@ module cal_polar_decoder #(
 
   // Intake
   cal_polar_intake #(
+      .Cfg  (Cfg),
       .req_t(req_t)
   ) u_intake (
       .clk           (gated_clk[UnitIntake]),
@@ -224,8 +240,12 @@ module cal_polar_decoder #(
 
   // Search and code set-up
   cal_polar_search #(
-      .req_t(req_t),
-      .rsp_t(rsp_t)
+      .Cfg         (Cfg),
+      .req_t       (req_t),
+      .rsp_t       (rsp_t),
+      .decode_req_t(decode_req_t),
+      .decode_rsp_t(decode_rsp_t),
+      .code_table_t(code_table_t)
   ) u_search (
       .clk             (gated_clk[UnitSearch]),
       .rst_n           (rst_n_sync),
@@ -262,7 +282,9 @@ module cal_polar_decoder #(
   );
 
   // Rate recovery, clocked with the search
-  cal_polar_rate u_rate (
+  cal_polar_rate #(
+      .Cfg(Cfg)
+  ) u_rate (
       .clk        (gated_clk[UnitSearch]),
       .rst_n      (rst_n_sync),
       .rate_valid (rate_valid),
@@ -340,7 +362,10 @@ module cal_polar_decoder #(
 
   assign status_idle = intake_idle && search_idle && rate_idle && core_idle && output_idle;
 
-  cal_polar_regs u_regs (
+  cal_polar_regs #(
+      .Cfg     (Cfg),
+      .events_t(events_t)
+  ) u_regs (
       .clk               (clk),
       .rst_n             (rst_n_sync),
       .paddr             (paddr),
@@ -361,10 +386,6 @@ module cal_polar_decoder #(
   );
 
   assign pready = regs_pready && out_of_reset;
-
-  logic unused_cfg;
-
-  assign unused_cfg = ^Cfg;
 
 `ifndef SYNTHESIS
   // Port handshakes

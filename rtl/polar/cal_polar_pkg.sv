@@ -149,19 +149,4 @@ package cal_polar_pkg;
   `CAL_POLAR_TYPEDEF_PORTS(PolarCfg)
   `CAL_POLAR_TYPEDEF_INTERNAL(PolarCfg, MaxLogN)
 
-  // Request checks of the specification, shared by the intake and the search's assertions
-  function automatic logic bad_request(
-      logic [LogAlW-1:0] al_log2, logic [NumSizesW-1:0] num_sizes,
-      logic [MaxSizes-1:0][AW-1:0] size_a, logic [MaxSizes-1:0][NumRntis-1:0] rnti_mask);
-    logic error;
-    error = al_log2 > LogAlW'(MaxLogAl) || num_sizes == '0 || num_sizes > NumSizesW'(MaxSizes);
-    for (int size = 0; size < MaxSizes; size++) begin
-      if (NumSizesW'(size) < num_sizes) begin
-        error = error || size_a[size] < AW'(MinA) || size_a[size] > AW'(MaxA)
-            || rnti_mask[size] == '0;
-      end
-    end
-    return error;
-  endfunction
-
 endpackage

@@ -6,47 +6,49 @@
 // good request's packet are registered and then written into a free job buffer, and the job is
 // offered to the search from the cycle after its last write.
 module cal_polar_intake #(
-    parameter type req_t = cal_polar_pkg::req_t
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    parameter type req_t = cal_polar_pkg::req_t,
+    localparam int unsigned BufferWidth = cal_polar_pkg::LlrsPerBeat * Cfg.LlrBits
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Requests
-    input  logic                                req_valid,
-    output logic                                req_ready,
-    input  req_t                                req,
+    input  logic req_valid,
+    output logic req_ready,
+    input  req_t req,
 
     // LLR packets
-    input  logic                                llr_tvalid,
-    output logic                                llr_tready,
-    input  logic [63:0]                         llr_tdata,
-    input  logic [7:0]                          llr_tkeep,
-    input  logic                                llr_tlast,
-    input  logic [15:0]                         llr_tuser,
+    input  logic        llr_tvalid,
+    output logic        llr_tready,
+    input  logic [63:0] llr_tdata,
+    input  logic [ 7:0] llr_tkeep,
+    input  logic        llr_tlast,
+    input  logic [15:0] llr_tuser,
 
     // Jobs to the search, in request order, after their packet has ended
-    output logic                                job_valid,
-    input  logic                                job_ready,
-    output req_t                                job_req,
-    output cal_polar_pkg::status_e              job_status,
-    output logic                                job_buffer,
+    output logic                   job_valid,
+    input  logic                   job_ready,
+    output req_t                   job_req,
+    output cal_polar_pkg::status_e job_status,
+    output logic                   job_buffer,
 
     // Job buffer given back by the search
-    input  logic                                release_valid,
-    input  logic                                release_buffer,
+    input logic release_valid,
+    input logic release_buffer,
 
     // Job buffer reads of rate recovery, data in the next cycle
-    input  logic                                jb_read,
-    input  logic                                jb_buffer,
-    input  logic [cal_polar_pkg::BeatW-1:0]     jb_addr,
-    output logic [cal_polar_pkg::JobBufferWidth-1:0] jb_rdata,
+    input  logic                            jb_read,
+    input  logic                            jb_buffer,
+    input  logic [cal_polar_pkg::BeatW-1:0] jb_addr,
+    output logic [         BufferWidth-1:0] jb_rdata,
 
     // Events and state
-    output logic                                ev_job,
-    output logic                                ev_req_error,
-    output logic                                ev_llr_error,
-    output logic                                ev_id_discard,
-    output logic                                idle
+    output logic ev_job,
+    output logic ev_req_error,
+    output logic ev_llr_error,
+    output logic ev_id_discard,
+    output logic idle
 );
 
   import cal_polar_pkg::*;
@@ -117,10 +119,17 @@ module cal_polar_intake #(
   logic     pair_end;
   logic     unused_waiting_empty;
 
-  assign waiting_in.job_id = req.job_id;
+  assign waiting_in.job_id  = req.job_id;
   assign waiting_in.al_log2 = req.al_log2;
-  assign waiting_in.req_error = bad_request(
-      req.al_log2, req.num_sizes, req.size_a, req.rnti_mask
+
+  cal_polar_req_check #(
+      .Cfg(Cfg)
+  ) u_req_check (
+      .al_log2  (req.al_log2),
+      .num_sizes(req.num_sizes),
+      .size_a   (req.size_a),
+      .rnti_mask(req.rnti_mask),
+      .error    (waiting_in.req_error)
   );
 
   cal_fifo #(
@@ -238,14 +247,14 @@ module cal_polar_intake #(
   end
 
   // Registered beat: buffer write, job end and discard count
-  logic                         stage_write;
-  logic                         stage_done;
-  logic                         stage_discard;
-  logic                         stage_buffer;
-  status_e                      stage_status;
-  logic    [         BeatW-1:0] stage_addr;
-  logic    [JobBufferWidth-1:0] stage_data;
-  status_e                      end_status;
+  logic                      stage_write;
+  logic                      stage_done;
+  logic                      stage_discard;
+  logic                      stage_buffer;
+  status_e                   stage_status;
+  logic    [      BeatW-1:0] stage_addr;
+  logic    [BufferWidth-1:0] stage_data;
+  status_e                   end_status;
 
   always_comb begin
     end_status = StatusNotFound;
@@ -310,11 +319,11 @@ module cal_polar_intake #(
   assign job_buffer = done.buffer;
 
   // Job buffers, written here and read by rate recovery
-  logic [NumJobBuffers-1:0]                     ram_enable;
-  logic [NumJobBuffers-1:0]                     ram_write;
-  logic [NumJobBuffers-1:0][         BeatW-1:0] ram_addr;
-  logic [NumJobBuffers-1:0][JobBufferWidth-1:0] ram_rdata;
-  logic                                         read_buffer;
+  logic [NumJobBuffers-1:0]                  ram_enable;
+  logic [NumJobBuffers-1:0]                  ram_write;
+  logic [NumJobBuffers-1:0][      BeatW-1:0] ram_addr;
+  logic [NumJobBuffers-1:0][BufferWidth-1:0] ram_rdata;
+  logic                                      read_buffer;
 
   for (genvar index = 0; index < NumJobBuffers; index++) begin : g_buffer
     assign ram_write[index]  = stage_write && stage_buffer == 1'(index);
@@ -323,7 +332,7 @@ module cal_polar_intake #(
 
     cal_ram_1p #(
         .Depth(JobBufferDepth),
-        .Width(JobBufferWidth)
+        .Width(BufferWidth)
     ) u_ram (
         .clk   (clk),
         .enable(ram_enable[index]),

@@ -1,5 +1,7 @@
-// One channel LLR buffer of the polar decoder: 512 flops of ChanW bits, written in groups of four
+// One channel LLR buffer of the polar decoder: 512 LLRs in flops, written in groups of four
 module cal_polar_chan_buffer #(
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    localparam int unsigned ChanBits = Cfg.ChanBits,
     localparam int unsigned GroupLlrs = 4,
     localparam int unsigned GroupW = $clog2(cal_polar_pkg::MaxN / GroupLlrs)
 ) (
@@ -7,19 +9,19 @@ module cal_polar_chan_buffer #(
     input logic rst_n,
 
     // Whole-buffer fill with one value
-    input logic                            clear,
-    input logic [cal_polar_pkg::ChanW-1:0] clear_value,
+    input logic                clear,
+    input logic [ChanBits-1:0] clear_value,
 
     // Two groups of four LLRs a cycle
-    input logic [1:0]                                          write,
-    input logic [1:0][   GroupW-1:0]                           write_group,
-    input logic [1:0][GroupLlrs-1:0][cal_polar_pkg::ChanW-1:0] write_llr,
+    input logic [1:0]                              write,
+    input logic [1:0][   GroupW-1:0]               write_group,
+    input logic [1:0][GroupLlrs-1:0][ChanBits-1:0] write_llr,
 
     // Two rows of 16 LLRs, combinational
-    input  logic [   cal_polar_pkg::ChanRowW-1:0]                           row_a,
-    input  logic [   cal_polar_pkg::ChanRowW-1:0]                           row_b,
-    output logic [cal_polar_pkg::ChanRowLlrs-1:0][cal_polar_pkg::ChanW-1:0] llr_a,
-    output logic [cal_polar_pkg::ChanRowLlrs-1:0][cal_polar_pkg::ChanW-1:0] llr_b
+    input  logic [   cal_polar_pkg::ChanRowW-1:0]               row_a,
+    input  logic [   cal_polar_pkg::ChanRowW-1:0]               row_b,
+    output logic [cal_polar_pkg::ChanRowLlrs-1:0][ChanBits-1:0] llr_a,
+    output logic [cal_polar_pkg::ChanRowLlrs-1:0][ChanBits-1:0] llr_b
 );
 
   import cal_polar_pkg::*;
@@ -27,16 +29,16 @@ module cal_polar_chan_buffer #(
   localparam int unsigned Groups = MaxN / GroupLlrs;
   localparam int unsigned GroupsPerRow = ChanRowLlrs / GroupLlrs;
 
-  logic [ChanRows-1:0][ChanRowLlrs-1:0][ChanW-1:0] rows;
+  logic [ChanRows-1:0][ChanRowLlrs-1:0][ChanBits-1:0] rows;
 
   // Group writes; the two groups of one cycle never meet
   for (genvar group = 0; group < Groups; group++) begin : g_group
     localparam int unsigned Row = group / GroupsPerRow;
     localparam int unsigned Base = (group % GroupsPerRow) * GroupLlrs;
 
-    logic                            hit_low;
-    logic                            hit_high;
-    logic [GroupLlrs-1:0][ChanW-1:0] cells;
+    logic                               hit_low;
+    logic                               hit_high;
+    logic [GroupLlrs-1:0][ChanBits-1:0] cells;
 
     assign hit_low  = write[0] && write_group[0] == GroupW'(group);
     assign hit_high = write[1] && write_group[1] == GroupW'(group);

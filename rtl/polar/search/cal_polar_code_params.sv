@@ -3,8 +3,11 @@
 // A five-stage pipeline turns A and the aggregation level into K, n, the rate-matching mode and
 // the two bounds of the pre-frozen set. Every step is a shift, an add or a compare of registered
 // values, and N never comes from a table of aggregation levels.
+`include "cal_polar_typedef.svh"
+
 module cal_polar_code_params #(
-    localparam int unsigned TagW = cal_polar_pkg::SizeIdxW,
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    localparam int unsigned TagW = `CAL_POLAR_INDEX_W(Cfg.Sizes),
     localparam int unsigned EW = cal_polar_pkg::MaxLogN + 2,
     localparam int unsigned LimitN = cal_polar_pkg::MaxLogN + 1,
     localparam int unsigned FrozenW = cal_polar_pkg::MaxLogN

@@ -5,7 +5,12 @@
 // sum is complete in the accumulator and every channel LLR is written once, clamped after the
 // whole sum. Under puncturing and shortening the buffer is first filled with 0 or 63, then each
 // word lands on two aligned groups of four code bits through the sub-block deinterleaver.
-module cal_polar_rate (
+module cal_polar_rate #(
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    localparam int unsigned LlrBits = Cfg.LlrBits,
+    localparam int unsigned ChanBits = Cfg.ChanBits,
+    localparam int unsigned BufferWidth = cal_polar_pkg::LlrsPerBeat * Cfg.LlrBits
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,17 +21,17 @@ module cal_polar_rate (
     output logic                     rate_done,
 
     // Job buffer reads, data in the next cycle
-    output logic                                     jb_read,
-    output logic                                     jb_buffer,
-    output logic [         cal_polar_pkg::BeatW-1:0] jb_addr,
-    input  logic [cal_polar_pkg::JobBufferWidth-1:0] jb_rdata,
+    output logic                            jb_read,
+    output logic                            jb_buffer,
+    output logic [cal_polar_pkg::BeatW-1:0] jb_addr,
+    input  logic [         BufferWidth-1:0] jb_rdata,
 
     // Channel reads of the core, two rows of 16 LLRs, combinational
-    input  logic                                                            chan_buffer,
-    input  logic [   cal_polar_pkg::ChanRowW-1:0]                           chan_row_a,
-    input  logic [   cal_polar_pkg::ChanRowW-1:0]                           chan_row_b,
-    output logic [cal_polar_pkg::ChanRowLlrs-1:0][cal_polar_pkg::ChanW-1:0] chan_llr_a,
-    output logic [cal_polar_pkg::ChanRowLlrs-1:0][cal_polar_pkg::ChanW-1:0] chan_llr_b,
+    input  logic                                                chan_buffer,
+    input  logic [   cal_polar_pkg::ChanRowW-1:0]               chan_row_a,
+    input  logic [   cal_polar_pkg::ChanRowW-1:0]               chan_row_b,
+    output logic [cal_polar_pkg::ChanRowLlrs-1:0][ChanBits-1:0] chan_llr_a,
+    output logic [cal_polar_pkg::ChanRowLlrs-1:0][ChanBits-1:0] chan_llr_b,
 
     output logic idle
 );
@@ -42,8 +47,8 @@ module cal_polar_rate (
   localparam int unsigned SubBlockW = $clog2(SubBlocks);
   localparam int unsigned GroupShiftMin = $clog2(SubBlocks);
   // Up to four copies of an 8-bit soft bit under repetition
-  localparam int unsigned SumW = LlrW + 2;
-  localparam int signed ChanMax = (1 << (ChanW - 1)) - 1;
+  localparam int unsigned SumW = LlrBits + 2;
+  localparam int signed ChanMax = (1 << (ChanBits - 1)) - 1;
   localparam int unsigned BeatShift = $clog2(LlrsPerBeat);
   localparam int unsigned GroupShift = $clog2(GroupLlrs);
   localparam int unsigned AlIndexW = $clog2(MaxLogAl + 1);
@@ -197,7 +202,7 @@ module cal_polar_rate (
   always_ff @(posedge clk) begin
     if (sum_valid) begin
       for (int lane = 0; lane < LlrsPerBeat; lane++) begin
-        sum[lane] <= (sum_first ? '0 : sum[lane]) + SumW'($signed(jb_rdata[lane*LlrW+:LlrW]));
+        sum[lane] <= (sum_first ? '0 : sum[lane]) + SumW'($signed(jb_rdata[lane*LlrBits+:LlrBits]));
       end
     end
   end
@@ -227,28 +232,28 @@ module cal_polar_rate (
     end
   end
 
-  logic [1:0][GroupLlrs-1:0][ChanW-1:0] write_llr;
+  logic [1:0][GroupLlrs-1:0][ChanBits-1:0] write_llr;
 
   always_comb begin
     for (int lane = 0; lane < LlrsPerBeat; lane++) begin
       if ($signed(sum[lane]) > SumW'(ChanMax)) begin
-        write_llr[lane/GroupLlrs][lane%GroupLlrs] = ChanW'(ChanMax);
+        write_llr[lane/GroupLlrs][lane%GroupLlrs] = ChanBits'(ChanMax);
       end else if ($signed(sum[lane]) < -$signed(SumW'(ChanMax))) begin
-        write_llr[lane/GroupLlrs][lane%GroupLlrs] = ChanW'(-ChanMax);
+        write_llr[lane/GroupLlrs][lane%GroupLlrs] = ChanBits'(-ChanMax);
       end else begin
-        write_llr[lane/GroupLlrs][lane%GroupLlrs] = sum[lane][ChanW-1:0];
+        write_llr[lane/GroupLlrs][lane%GroupLlrs] = sum[lane][ChanBits-1:0];
       end
     end
   end
 
   // Channel buffers
-  logic                                                  clear;
-  logic [         ChanW-1:0]                             clear_value;
-  logic [NumChanBuffers-1:0][ChanRowLlrs-1:0][ChanW-1:0] buffer_llr_a;
-  logic [NumChanBuffers-1:0][ChanRowLlrs-1:0][ChanW-1:0] buffer_llr_b;
+  logic                                                     clear;
+  logic [      ChanBits-1:0]                                clear_value;
+  logic [NumChanBuffers-1:0][ChanRowLlrs-1:0][ChanBits-1:0] buffer_llr_a;
+  logic [NumChanBuffers-1:0][ChanRowLlrs-1:0][ChanBits-1:0] buffer_llr_b;
 
   assign clear = state == StatePrepare && !repetition;
-  assign clear_value = request.mode == ModeShortening ? ChanW'(ChanMax) : '0;
+  assign clear_value = request.mode == ModeShortening ? ChanBits'(ChanMax) : '0;
 
   for (genvar index = 0; index < NumChanBuffers; index++) begin : g_buffer
     logic       selected;
@@ -257,7 +262,9 @@ module cal_polar_rate (
     assign selected = request.chan_buffer == 1'(index);
     assign write = {write_valid && write_upper, write_valid} & {2{selected}};
 
-    cal_polar_chan_buffer u_buffer (
+    cal_polar_chan_buffer #(
+        .Cfg(Cfg)
+    ) u_buffer (
         .clk        (clk),
         .rst_n      (rst_n),
         .clear      (clear && selected),

@@ -5,9 +5,17 @@
 // core, with the set-up into the table set and rate recovery into the channel buffer that the
 // core does not hold. An outcome that finds the DCI ends the job and drops what was prepared for
 // it, and error jobs and jobs with every size skipped fill their entry without a decode.
+`include "cal_polar_typedef.svh"
+
 module cal_polar_search #(
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
     parameter type req_t = cal_polar_pkg::req_t,
-    parameter type rsp_t = cal_polar_pkg::rsp_t
+    parameter type rsp_t = cal_polar_pkg::rsp_t,
+    parameter type decode_req_t = cal_polar_pkg::decode_req_t,
+    parameter type decode_rsp_t = cal_polar_pkg::decode_rsp_t,
+    parameter type code_table_t = cal_polar_pkg::code_table_t,
+    localparam int unsigned Sizes = Cfg.Sizes,
+    localparam int unsigned SizeIndexW = `CAL_POLAR_INDEX_W(Cfg.Sizes)
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,13 +36,13 @@ module cal_polar_search #(
     input  logic                     rate_done,
 
     // Decodes
-    output logic                                                         dec_valid,
-    input  logic                                                         dec_ready,
-    output cal_polar_pkg::decode_req_t                                   dec_req,
-    output cal_polar_pkg::code_table_t [cal_polar_pkg::NumTableSets-1:0] tables,
-    input  logic                                                         out_valid,
-    output logic                                                         out_ready,
-    input  cal_polar_pkg::decode_rsp_t                                   out_rsp,
+    output logic                                          dec_valid,
+    input  logic                                          dec_ready,
+    output decode_req_t                                   dec_req,
+    output code_table_t [cal_polar_pkg::NumTableSets-1:0] tables,
+    input  logic                                          out_valid,
+    output logic                                          out_ready,
+    input  decode_rsp_t                                   out_rsp,
 
     // Response entries
     output logic alloc_valid,
@@ -45,19 +53,19 @@ module cal_polar_search #(
     output rsp_t fill_rsp,
 
     // Events and state
-    output logic                             ev_decode,
-    output logic                             ev_found,
-    output logic                             ev_crc_stop,
-    output logic                             ev_metric_stop,
-    output logic [cal_polar_pkg::SizeIdxW:0] ev_sizes_skipped,
-    output logic                             idle
+    output logic                ev_decode,
+    output logic                ev_found,
+    output logic                ev_crc_stop,
+    output logic                ev_metric_stop,
+    output logic [SizeIndexW:0] ev_sizes_skipped,
+    output logic                idle
 );
 
   import cal_polar_pkg::*;
   import cal_polar_tables_pkg::CrcStart;
 
   localparam int unsigned NumSlots = 2;
-  localparam int unsigned SizeCountW = SizeIdxW + 1;
+  localparam int unsigned SizeCountW = SizeIndexW + 1;
   localparam int unsigned LimitN = MaxLogN + 1;
   localparam int unsigned EW = LimitN + 1;
   localparam int unsigned FrozenW = MaxLogN;
@@ -82,7 +90,7 @@ module cal_polar_search #(
     logic                  entry;
     logic                  chan;
     logic [SizeCountW-1:0] next_size;
-    logic [MaxSizes-1:0]   decoded;
+    logic [Sizes-1:0]      decoded;
   } slot_t;
 
   typedef enum logic [1:0] {
@@ -94,14 +102,14 @@ module cal_polar_search #(
   // Rate plan of a job: which sizes need new channel LLRs, the last of them, the last size to
   // decode and the sizes flagged as skipped
   typedef struct packed {
-    logic [MaxSizes-1:0] need_rate;
-    logic [SizeIdxW-1:0] last_rate;
-    logic [SizeIdxW-1:0] last_decode;
-    logic                any_decode;
-    logic [MaxSizes-1:0] skipped;
+    logic [Sizes-1:0]      need_rate;
+    logic [SizeIndexW-1:0] last_rate;
+    logic [SizeIndexW-1:0] last_decode;
+    logic                  any_decode;
+    logic [Sizes-1:0]      skipped;
   } plan_t;
 
-  function automatic plan_t make_plan(size_params_t [MaxSizes-1:0] sizes,
+  function automatic plan_t make_plan(size_params_t [Sizes-1:0] sizes,
                                       logic [NumSizesW-1:0] num_sizes);
     plan_t plan;
     logic [LogNW-1:0] previous_log_n;
@@ -109,15 +117,15 @@ module cal_polar_search #(
     plan = '0;
     previous_log_n = '0;
     previous_mode = ModeRepetition;
-    for (int size = 0; size < MaxSizes; size++) begin
+    for (int size = 0; size < Sizes; size++) begin
       if (NumSizesW'(size) < num_sizes) begin
         if (sizes[size].decodable) begin
           plan.need_rate[size] = !plan.any_decode || sizes[size].log_n != previous_log_n
               || sizes[size].mode != previous_mode;
           if (plan.need_rate[size]) begin
-            plan.last_rate = SizeIdxW'(size);
+            plan.last_rate = SizeIndexW'(size);
           end
-          plan.last_decode = SizeIdxW'(size);
+          plan.last_decode = SizeIndexW'(size);
           plan.any_decode = 1'b1;
           previous_log_n = sizes[size].log_n;
           previous_mode = sizes[size].mode;
@@ -130,45 +138,45 @@ module cal_polar_search #(
   endfunction
 
   // Slots
-  slot_t        [NumSlots-1:0]               slot;
-  req_t         [NumSlots-1:0]               job;
-  size_params_t [NumSlots-1:0][MaxSizes-1:0] sizes;
-  plan_t        [NumSlots-1:0]               plan;
-  logic                                      head;
+  slot_t        [NumSlots-1:0]            slot;
+  req_t         [NumSlots-1:0]            job;
+  size_params_t [NumSlots-1:0][Sizes-1:0] sizes;
+  plan_t        [NumSlots-1:0]            plan;
+  logic                                   head;
 
   for (genvar index = 0; index < NumSlots; index++) begin : g_plan
     assign plan[index] = make_plan(sizes[index], job[index].num_sizes);
   end
 
   // Core, walker and rate recovery state
-  logic                 core_busy;
-  logic                 core_slot;
-  logic  [SizeIdxW-1:0] core_size;
-  logic                 core_set;
-  logic                 core_chan;
+  logic                   core_busy;
+  logic                   core_slot;
+  logic  [SizeIndexW-1:0] core_size;
+  logic                   core_set;
+  logic                   core_chan;
 
-  walk_e                walk_state;
-  logic                 walk_slot;
-  logic  [SizeIdxW-1:0] walk_size;
-  logic                 walk_set;
-  logic                 walk_chan;
-  logic                 walk_rate_pending;
-  logic                 walk_rate_wait;
-  logic                 walk_setup_wait;
+  walk_e                  walk_state;
+  logic                   walk_slot;
+  logic  [SizeIndexW-1:0] walk_size;
+  logic                   walk_set;
+  logic                   walk_chan;
+  logic                   walk_rate_pending;
+  logic                   walk_rate_wait;
+  logic                   walk_setup_wait;
 
-  logic                 rate_busy;
-  logic                 rate_slot;
-  logic  [SizeIdxW-1:0] rate_size;
+  logic                   rate_busy;
+  logic                   rate_slot;
+  logic  [SizeIndexW-1:0] rate_size;
 
   // Job intake and the fill port. An error job takes the fill port in the cycle it is taken and
   // holds back the core's outcome for that cycle, so alloc_valid never falls before the take.
-  logic                 take_slot;
-  logic                 job_good;
-  logic                 slot_free;
-  logic                 params_busy;
-  logic                 take;
-  logic                 take_error;
-  logic                 take_good;
+  logic                   take_slot;
+  logic                   job_good;
+  logic                   slot_free;
+  logic                   params_busy;
+  logic                   take;
+  logic                   take_error;
+  logic                   take_good;
 
   assign take_slot = slot[head].occupied ? !head : head;
   assign job_good = job_status == StatusNotFound;
@@ -205,15 +213,15 @@ module cal_polar_search #(
   assign empty_slot = !empty_end[0];
 
   // Response of the fill
-  rsp_t                fill_next;
-  logic                fill_next_valid;
-  logic                fill_next_entry;
-  logic [MaxSizes-1:0] found_mask;
+  rsp_t             fill_next;
+  logic             fill_next_valid;
+  logic             fill_next_entry;
+  logic [Sizes-1:0] found_mask;
 
   always_comb begin
     found_mask = '0;
-    for (int size = 0; size < MaxSizes; size++) begin
-      found_mask[size] = SizeIdxW'(size) <= core_size;
+    for (int size = 0; size < Sizes; size++) begin
+      found_mask[size] = SizeIndexW'(size) <= core_size;
     end
   end
 
@@ -252,11 +260,11 @@ module cal_polar_search #(
     end
   end
 
-  function automatic logic [SizeIdxW:0] count_ones(logic [MaxSizes-1:0] flags);
-    logic [SizeIdxW:0] count;
+  function automatic logic [SizeIndexW:0] count_ones(logic [Sizes-1:0] flags);
+    logic [SizeIndexW:0] count;
     count = '0;
-    for (int size = 0; size < MaxSizes; size++) begin
-      count = count + (SizeIdxW + 1)'(flags[size]);
+    for (int size = 0; size < Sizes; size++) begin
+      count = count + (SizeIndexW + 1)'(flags[size]);
     end
     return count;
   endfunction
@@ -292,21 +300,23 @@ module cal_polar_search #(
   logic         [SizeCountW-1:0] params_issue;
   logic                          params_in_valid;
   logic                          params_out_valid;
-  logic         [  SizeIdxW-1:0] params_out_tag;
+  logic         [SizeIndexW-1:0] params_out_tag;
   size_params_t                  params_out;
 
   logic         [        AW-1:0] params_in_a;
 
   // Sizes above num_sizes may hold any value, so they get the smallest A instead
-  assign params_in_valid = params_busy && params_issue < SizeCountW'(MaxSizes);
+  assign params_in_valid = params_busy && params_issue < SizeCountW'(Sizes);
   assign params_in_a = params_issue < SizeCountW'(job[params_slot].num_sizes)
-      ? job[params_slot].size_a[SizeIdxW'(params_issue)] : AW'(MinA);
+      ? job[params_slot].size_a[SizeIndexW'(params_issue)] : AW'(MinA);
 
-  cal_polar_code_params u_params (
+  cal_polar_code_params #(
+      .Cfg(Cfg)
+  ) u_params (
       .clk               (clk),
       .rst_n             (rst_n),
       .in_valid          (params_in_valid),
-      .in_tag            (SizeIdxW'(params_issue)),
+      .in_tag            (SizeIndexW'(params_issue)),
       .in_a              (params_in_a),
       .in_al_log2        (job[params_slot].al_log2),
       .out_valid         (params_out_valid),
@@ -333,7 +343,7 @@ module cal_polar_search #(
       if (params_in_valid) begin
         params_issue <= params_issue + 1'b1;
       end
-      if (params_out_valid && params_out_tag == SizeIdxW'(MaxSizes - 1)) begin
+      if (params_out_valid && params_out_tag == SizeIndexW'(Sizes - 1)) begin
         params_busy <= 1'b0;
       end
     end
@@ -349,14 +359,14 @@ module cal_polar_search #(
   end
 
   // Walker choice: the oldest job with sizes left, once its parameters are known
-  logic [NumSlots-1:0] has_work;
-  logic                pick_valid;
-  logic                pick_slot;
-  logic [SizeIdxW-1:0] pick_size;
-  logic                pick_decode;
-  logic                walk_step;
-  logic                walk_start;
-  logic                walk_cancel;
+  logic [  NumSlots-1:0] has_work;
+  logic                  pick_valid;
+  logic                  pick_slot;
+  logic [SizeIndexW-1:0] pick_size;
+  logic                  pick_decode;
+  logic                  walk_step;
+  logic                  walk_start;
+  logic                  walk_cancel;
 
   for (genvar index = 0; index < NumSlots; index++) begin : g_work
     assign has_work[index] = slot[index].occupied && slot[index].params_ready
@@ -375,7 +385,7 @@ module cal_polar_search #(
     end
   end
 
-  assign pick_size   = SizeIdxW'(slot[pick_slot].next_size);
+  assign pick_size   = SizeIndexW'(slot[pick_slot].next_size);
   assign pick_decode = sizes[pick_slot][pick_size].decodable;
   // No step in an outcome's cycle, which may end the picked job
   assign walk_step   = walk_state == WalkIdle && pick_valid && !outcome;
@@ -402,7 +412,9 @@ module cal_polar_search #(
     end
   end
 
-  cal_polar_setup u_setup (
+  cal_polar_setup #(
+      .code_table_t(code_table_t)
+  ) u_setup (
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (setup_start),
@@ -581,7 +593,7 @@ module cal_polar_search #(
         slot[index].decoded      <= '0;
       end else if (slot[index].occupied) begin
         if (params_out_valid && params_slot == 1'(index)
-            && params_out_tag == SizeIdxW'(MaxSizes - 1)) begin
+            && params_out_tag == SizeIndexW'(Sizes - 1)) begin
           slot[index].params_ready <= 1'b1;
         end
         if (walk_step && pick_slot == 1'(index)) begin
@@ -659,9 +671,19 @@ module cal_polar_search #(
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> entry_open[fill_entry]);
 
   // A good job arrives with a well-formed request
-  assert property (@(posedge clk) disable iff (!rst_n) take_good |-> !bad_request(
-      job_req.al_log2, job_req.num_sizes, job_req.size_a, job_req.rnti_mask
-  ));
+  logic job_req_error;
+
+  cal_polar_req_check #(
+      .Cfg(Cfg)
+  ) u_req_check (
+      .al_log2  (job_req.al_log2),
+      .num_sizes(job_req.num_sizes),
+      .size_a   (job_req.size_a),
+      .rnti_mask(job_req.rnti_mask),
+      .error    (job_req_error)
+  );
+
+  assert property (@(posedge clk) disable iff (!rst_n) take_good |-> !job_req_error);
 
   // Handshakes
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid && !dec_ready |=> dec_valid);
@@ -701,7 +723,7 @@ module cal_polar_search #(
   assert property (@(posedge clk) disable iff (!rst_n) params_out_valid |-> params_busy);
   assert property (@(posedge clk) disable iff (!rst_n)
                    params_out_valid |-> params_received < params_issue
-                   && params_out_tag == SizeIdxW'(params_received));
+                   && params_out_tag == SizeIndexW'(params_received));
   assert property (@(posedge clk) disable iff (!rst_n) setup_start |-> walk_params.decodable);
 
   // Entries in order: an outcome always belongs to a live job, and a job ends once

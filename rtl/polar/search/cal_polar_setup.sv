@@ -6,6 +6,7 @@
 // parallel the interleaver pattern streams four entries a cycle, and every entry that survives
 // for this K becomes the role of the next information bit.
 module cal_polar_setup #(
+    parameter type code_table_t = cal_polar_pkg::code_table_t,
     localparam int unsigned LimitN = cal_polar_pkg::MaxLogN + 1,
     localparam int unsigned EW = LimitN + 1,
     localparam int unsigned FrozenW = cal_polar_pkg::MaxLogN
@@ -28,7 +29,7 @@ module cal_polar_setup #(
     output logic                                                 done,
     output logic                                                 writing_set,
 
-    output cal_polar_pkg::code_table_t [cal_polar_pkg::NumTableSets-1:0] tables
+    output code_table_t [cal_polar_pkg::NumTableSets-1:0] tables
 );
 
   import cal_polar_pkg::*;

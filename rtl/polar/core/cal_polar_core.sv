@@ -1,38 +1,88 @@
-// Polar decoder list decoder core (SCL, L = 8)
+// Polar decoder list decoder core (SCL, L = 8 in the shipped build)
 //
-// The schedule hands out rows of f and g work, and every live path runs each row on its 16
-// processing elements: the operands are loaded in one cycle (issue) from the stage memories,
-// from the channel or from the row that is executing, and the elements compute in the next
-// (execute). A row whose child is an information leaf stops the issue until the selection has
-// returned the new list. The row after it then loads through the new slots' parents, so the next
-// node starts three cycles after the leaf LLRs are ready.
-module cal_polar_core (
+// The schedule hands out rows of f and g work, and every live path runs each row on its
+// processing elements (16 in the shipped build): the operands are loaded in one cycle (issue)
+// from the stage memories, from the channel or from the row that is executing, and the elements
+// compute in the next (execute). A row whose child is an information leaf stops the issue until
+// the selection has returned the new list. The row after it then loads through the new slots'
+// parents, so the next node starts three cycles after the leaf LLRs are ready.
+module cal_polar_core #(
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    parameter int unsigned LogMaxN = cal_polar_pkg::MaxLogN,
+    parameter type decode_req_t = cal_polar_pkg::decode_req_t,
+    parameter type decode_rsp_t = cal_polar_pkg::decode_rsp_t,
+    parameter type code_table_t = cal_polar_pkg::code_table_t,
+    localparam int unsigned NumPe = Cfg.PePerPath,
+    localparam int unsigned ChanW = Cfg.ChanBits,
+    localparam int unsigned ChanRowW = LogMaxN - cal_polar_core_pkg::pe_log(Cfg.PePerPath)
+) (
     input logic clk,
     input logic rst_n,
 
     // Decodes from the search
-    input  logic                                                         dec_valid,
-    output logic                                                         dec_ready,
-    input  cal_polar_pkg::decode_req_t                                   dec_req,
-    input  cal_polar_pkg::code_table_t [cal_polar_pkg::NumTableSets-1:0] tables,
+    input  logic                                          dec_valid,
+    output logic                                          dec_ready,
+    input  decode_req_t                                   dec_req,
+    input  code_table_t [cal_polar_pkg::NumTableSets-1:0] tables,
 
     // Channel reads, registered here, data combinational from the channel buffers
-    output logic                                                            chan_buffer,
-    output logic [   cal_polar_pkg::ChanRowW-1:0]                           chan_row_a,
-    output logic [   cal_polar_pkg::ChanRowW-1:0]                           chan_row_b,
-    input  logic [cal_polar_pkg::ChanRowLlrs-1:0][cal_polar_pkg::ChanW-1:0] chan_llr_a,
-    input  logic [cal_polar_pkg::ChanRowLlrs-1:0][cal_polar_pkg::ChanW-1:0] chan_llr_b,
+    output logic                           chan_buffer,
+    output logic [ChanRowW-1:0]            chan_row_a,
+    output logic [ChanRowW-1:0]            chan_row_b,
+    input  logic [   NumPe-1:0][ChanW-1:0] chan_llr_a,
+    input  logic [   NumPe-1:0][ChanW-1:0] chan_llr_b,
 
     // Outcome, held until taken
-    output logic                       out_valid,
-    input  logic                       out_ready,
-    output cal_polar_pkg::decode_rsp_t out_rsp,
+    output logic        out_valid,
+    input  logic        out_ready,
+    output decode_rsp_t out_rsp,
 
     output logic idle
 );
 
-  import cal_polar_pkg::*;
-  import cal_polar_core_pkg::*;
+  import cal_polar_pkg::AW;
+  import cal_polar_pkg::CrcW;
+  import cal_polar_pkg::InfoIdxW;
+  import cal_polar_pkg::KW;
+  import cal_polar_pkg::MaxA;
+  import cal_polar_pkg::RntiW;
+  import cal_polar_pkg::role_t;
+  import cal_polar_pkg::EndFound;
+  import cal_polar_pkg::EndCrcStop;
+  import cal_polar_pkg::EndMetricStop;
+
+  localparam int unsigned NumPaths = Cfg.ListSize;
+  localparam int unsigned NumRntis = Cfg.Rntis;
+  localparam int unsigned IntW = Cfg.IntBits;
+  localparam int unsigned MetricW = Cfg.MetricBits;
+  localparam int unsigned LimitW = Cfg.LimitBits;
+  localparam int unsigned PathW = $clog2(NumPaths);
+  localparam int unsigned RntiIdxW = $clog2(NumRntis);
+  localparam int unsigned PeLog = cal_polar_core_pkg::pe_log(Cfg.PePerPath);
+  localparam int unsigned StageW = cal_polar_core_pkg::stage_bits(LogMaxN);
+  localparam int unsigned RowW = cal_polar_core_pkg::row_bits(Cfg.PePerPath, LogMaxN);
+  localparam int unsigned HalfW = RowW + 1;
+  localparam int unsigned LeafW = LogMaxN;
+  localparam int unsigned ElemW = cal_polar_core_pkg::elem_bits(Cfg.PePerPath);
+  localparam int unsigned NumRoles = cal_polar_core_pkg::role_count(LogMaxN);
+  localparam int unsigned RoleSelW = $clog2(NumRoles);
+
+  // One row of work: f (left) or g (right) at node stage `stage`, writing row `row` of the child
+  // input at stage - 1, or only summing its penalty when the child is a zero node. `done` follows
+  // the last row of a decode.
+  typedef struct packed {
+    logic              done;
+    logic              right;
+    logic              zero;
+    logic              leaf;
+    logic              root;
+    logic [StageW-1:0] stage;
+    logic [RowW-1:0]   row;
+    logic              last;
+    logic [HalfW-1:0]  half;
+    logic [ElemW-1:0]  count;
+    logic [LeafW-1:0]  leaf_index;
+  } sched_op_t;
 
   typedef logic [NumPe-1:0][IntW-1:0] row_t;
 
@@ -132,12 +182,16 @@ module cal_polar_core (
   assign out_valid = state == StateOut;
 
   // Schedule
-  cal_polar_sched u_sched (
+  cal_polar_sched #(
+      .Cfg       (Cfg),
+      .LogMaxN   (LogMaxN),
+      .sched_op_t(sched_op_t)
+  ) u_sched (
       .clk     (clk),
       .rst_n   (rst_n),
       .start   (accept),
       .stop    (flush_done),
-      .log_n   (dec_req.log_n),
+      .log_n   (StageW'(dec_req.log_n)),
       .zero    (tables[table_set].zero),
       .op_valid(op_valid),
       .op_ready(op_ready),
@@ -184,12 +238,15 @@ module cal_polar_core (
   end
 
   // Forwarding of the executing row into the issuing one
-  assign mem_write   = exec_valid && !exec_op.done && !exec_op.zero && !exec_op.leaf;
+  assign mem_write = exec_valid && !exec_op.done && !exec_op.zero && !exec_op.leaf;
   assign forward_row = mem_write && !issue_op.root && exec_op.stage == issue_op.stage + 1'b1;
-  assign forward_a   = forward_row && (issue_op.stage <= StageW'(4) || exec_op.row == issue_op.row);
-  assign forward_b   = forward_row && (issue_op.stage <= StageW'(4) || exec_op.row == issue_row_b);
+  assign forward_a   = forward_row && (issue_op.stage <= StageW'(PeLog) || exec_op.row == issue_op.row);
+  assign forward_b   = forward_row && (issue_op.stage <= StageW'(PeLog) || exec_op.row == issue_row_b);
 
-  cal_polar_llr_mem u_llr_mem (
+  cal_polar_llr_mem #(
+      .Cfg    (Cfg),
+      .LogMaxN(LogMaxN)
+  ) u_llr_mem (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (accept),
@@ -208,7 +265,10 @@ module cal_polar_core (
       .rd_b       (mem_b)
   );
 
-  cal_polar_psum u_psum (
+  cal_polar_psum #(
+      .Cfg    (Cfg),
+      .LogMaxN(LogMaxN)
+  ) u_psum (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (accept),
@@ -231,7 +291,7 @@ module cal_polar_core (
     always_comb begin
       forward_a_row = result[p];
       forward_b_row = result[p];
-      for (int s = 1; s <= 4; s++) begin
+      for (int s = 1; s <= PeLog; s++) begin
         if (issue_op.stage == StageW'(s)) begin
           forward_b_row = '0;
           for (int e = 0; e < (1 << (s - 1)); e++) begin
@@ -248,7 +308,9 @@ module cal_polar_core (
       assign load[p][e] = issue_go && !issue_op.done && live_now[p] && ElemW'(e) < issue_op.count;
     end
 
-    cal_polar_pe u_pe (
+    cal_polar_pe #(
+        .Cfg(Cfg)
+    ) u_pe (
         .clk     (clk),
         .load    (load[p]),
         .right_in(issue_op.right),
@@ -272,7 +334,9 @@ module cal_polar_core (
     end
   end
 
-  cal_polar_metric u_metric (
+  cal_polar_metric #(
+      .Cfg(Cfg)
+  ) u_metric (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (accept),
@@ -310,7 +374,9 @@ module cal_polar_core (
   // Decision step
   assign sel_in_valid = state == StateRun && leaf_pending && !pen_busy;
 
-  cal_polar_select u_select (
+  cal_polar_select #(
+      .Cfg(Cfg)
+  ) u_select (
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (sel_in_valid),
@@ -328,12 +394,14 @@ module cal_polar_core (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       role <= '0;
-    end else if (info_k < InfoIdxW'(MaxK)) begin
-      role <= tables[table_set].role[info_k];
+    end else if (info_k < InfoIdxW'(NumRoles)) begin
+      role <= tables[table_set].role[RoleSelW'(info_k)];
     end
   end
 
-  cal_polar_paths u_paths (
+  cal_polar_paths #(
+      .Cfg(Cfg)
+  ) u_paths (
       .clk           (clk),
       .rst_n         (rst_n),
       .init          (paths_init),
@@ -400,7 +468,7 @@ module cal_polar_core (
             state        <= StateRun;
             table_set    <= dec_req.table_set;
             chan_buffer  <= dec_req.chan_buffer;
-            log_n        <= dec_req.log_n;
+            log_n        <= StageW'(dec_req.log_n);
             info_count   <= dec_req.k;
             size_a       <= dec_req.a;
             rnti         <= dec_req.rnti;
@@ -476,6 +544,7 @@ module cal_polar_core (
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
       out_rsp
@@ -498,6 +567,10 @@ module cal_polar_core (
   assert property (@(posedge clk) disable iff (!rst_n) sel_out_valid |-> !exec_valid);
   assert property (@(posedge clk) disable iff (!rst_n) stop_check |-> info_k <= InfoIdxW'(info_count));
 
+  // A code spans at least two channel rows and at most the largest code
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   accept |-> 32'(dec_req.log_n) > PeLog && 32'(dec_req.log_n) <= LogMaxN);
+
   // Operand isolation: elements of paths that are not live, and above the row's width, hold
   for (genvar p = 0; p < NumPaths; p++) begin : g_load_check
     for (genvar e = 0; e < NumPe; e++) begin : g_element
@@ -505,5 +578,6 @@ module cal_polar_core (
                        load[p][e] |-> live_now[p] && ElemW'(e) < issue_op.count);
     end
   end
+`endif
 
 endmodule

@@ -1,35 +1,33 @@
-// Records shared by the units of the list decoder core
+// Widths of the list decoder core, worked out from the configuration
 package cal_polar_core_pkg;
 
-  // Stage memories hold rows of 16 LLRs. A node of stage s above 4 reads rows r and r + half.
-  localparam int unsigned RowW = 4;
-  localparam int unsigned HalfW = RowW + 1;
-  localparam int unsigned HeapW = cal_polar_pkg::MaxLogN + 1;
-  localparam int unsigned LeafW = cal_polar_pkg::MaxLogN;
-  localparam int unsigned StageW = cal_polar_pkg::LogNW;
-  localparam int unsigned ElemW = $clog2(cal_polar_pkg::NumPe + 1);
+  // Stage memories and channel rows hold one LLR per processing element, so a node of a stage
+  // above log2(elements) reads rows r and r + half, and a node at or below it reads one row.
+  function automatic int unsigned pe_log(int unsigned pe_per_path);
+    return $clog2(pe_per_path);
+  endfunction
 
-  // Partial sums of one path, stage s at bits 2^s - 1 and up
-  localparam int unsigned PsumW = cal_polar_pkg::MaxN - 1;
+  function automatic int unsigned stage_bits(int unsigned log_max_n);
+    return $clog2(log_max_n + 1);
+  endfunction
 
-  // Largest penalty of one row of 16 values
-  localparam int unsigned PenaltyW = cal_polar_pkg::IntW - 1 + $clog2(cal_polar_pkg::NumPe);
+  // Row of a node's operand within a stage memory, at least one bit
+  function automatic int unsigned row_bits(int unsigned pe_per_path, int unsigned log_max_n);
+    return (log_max_n > pe_log(pe_per_path) + 1) ? log_max_n - 1 - pe_log(pe_per_path) : 1;
+  endfunction
 
-  // One row of work: f (left) or g (right) at node stage `stage`, writing row `row` of the child
-  // input at stage - 1, or only summing its penalty when the child is a zero node. `done` follows
-  // the last row of a decode.
-  typedef struct packed {
-    logic              done;
-    logic              right;
-    logic              zero;
-    logic              leaf;
-    logic              root;
-    logic [StageW-1:0] stage;
-    logic [RowW-1:0]   row;
-    logic              last;
-    logic [HalfW-1:0]  half;
-    logic [ElemW-1:0]  count;
-    logic [LeafW-1:0]  leaf_index;
-  } sched_op_t;
+  function automatic int unsigned elem_bits(int unsigned pe_per_path);
+    return $clog2(pe_per_path + 1);
+  endfunction
+
+  // Largest penalty of one row
+  function automatic int unsigned penalty_bits(int unsigned pe_per_path, int unsigned int_bits);
+    return int_bits - 1 + $clog2(pe_per_path);
+  endfunction
+
+  // Information bits that a code table can hold
+  function automatic int unsigned role_count(int unsigned log_max_n);
+    return (cal_polar_pkg::MaxK < (1 << log_max_n)) ? cal_polar_pkg::MaxK : (1 << log_max_n);
+  endfunction
 
 endpackage

@@ -5,36 +5,43 @@
 // a write always goes to the slot's own memory and points that stage back at it. All live paths
 // write a stage together, so a shared memory is never overwritten while another path still
 // reads it. Reads take the pointers of the new list in the cycle the new list arrives.
-module cal_polar_llr_mem (
+module cal_polar_llr_mem #(
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    parameter int unsigned LogMaxN = cal_polar_pkg::MaxLogN,
+    localparam int unsigned NumPaths = Cfg.ListSize,
+    localparam int unsigned NumPe = Cfg.PePerPath,
+    localparam int unsigned IntW = Cfg.IntBits,
+    localparam int unsigned PathW = $clog2(NumPaths),
+    localparam int unsigned StageW = cal_polar_core_pkg::stage_bits(LogMaxN),
+    localparam int unsigned RowW = cal_polar_core_pkg::row_bits(Cfg.PePerPath, LogMaxN)
+) (
     input logic clk,
     input logic rst_n,
 
     input logic start,
 
     // Writes of the executing row: child stage, row, one enable per slot
-    input logic wr_valid,
-    input logic [cal_polar_core_pkg::StageW-1:0] wr_stage,
-    input logic [cal_polar_core_pkg::RowW-1:0] wr_row,
-    input logic [cal_polar_pkg::NumPaths-1:0] wr_path,
-    input  logic [cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::NumPe-1:0][cal_polar_pkg::IntW-1:0] wr_data,
+    input logic                                     wr_valid,
+    input logic [  StageW-1:0]                      wr_stage,
+    input logic [    RowW-1:0]                      wr_row,
+    input logic [NumPaths-1:0]                      wr_path,
+    input logic [NumPaths-1:0][NumPe-1:0][IntW-1:0] wr_data,
 
     // New list of a decision step: slot j takes the pointers of slot parent[j]
-    input logic                                                         copy_valid,
-    input logic [cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::PathW-1:0] copy_parent,
+    input logic                           copy_valid,
+    input logic [NumPaths-1:0][PathW-1:0] copy_parent,
 
     // Reads of the issuing row: node stage, the two rows, the slots that load
-    input logic [cal_polar_core_pkg::StageW-1:0] rd_stage,
-    input logic [cal_polar_core_pkg::RowW-1:0] rd_row_a,
-    input logic [cal_polar_core_pkg::RowW-1:0] rd_row_b,
-    input logic [cal_polar_pkg::NumPaths-1:0] rd_path,
-    output logic [cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::NumPe-1:0][cal_polar_pkg::IntW-1:0] rd_a,
-    output logic [cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::NumPe-1:0][cal_polar_pkg::IntW-1:0] rd_b
+    input  logic [  StageW-1:0]                      rd_stage,
+    input  logic [    RowW-1:0]                      rd_row_a,
+    input  logic [    RowW-1:0]                      rd_row_b,
+    input  logic [NumPaths-1:0]                      rd_path,
+    output logic [NumPaths-1:0][NumPe-1:0][IntW-1:0] rd_a,
+    output logic [NumPaths-1:0][NumPe-1:0][IntW-1:0] rd_b
 );
 
-  import cal_polar_pkg::*;
-  import cal_polar_core_pkg::*;
-
-  localparam int unsigned NumStages = MaxLogN;
+  localparam int unsigned NumStages = LogMaxN;
+  localparam int unsigned PeLog = cal_polar_core_pkg::pe_log(NumPe);
 
   typedef logic [NumPe-1:0][IntW-1:0] row_t;
 
@@ -82,6 +89,12 @@ module cal_polar_llr_mem (
         end
       end
     end
+  end
+
+  // At the smallest sizes every stage memory is one row
+  if (NumStages <= PeLog + 1) begin : g_one_row
+    logic unused_rows;
+    assign unused_rows = ^{rd_row_a, rd_row_b};
   end
 
   for (genvar m = 0; m < NumPaths; m++) begin : g_unused_stage
@@ -142,6 +155,7 @@ module cal_polar_llr_mem (
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) !(copy_valid && wr_valid));
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -149,7 +163,6 @@ module cal_polar_llr_mem (
   assert property (@(posedge clk) disable iff (!rst_n)
       |rd_path |-> rd_stage >= StageW'(1) && rd_stage < StageW'(NumStages));
 
-`ifndef SYNTHESIS
   // Lazy-copy check: every memory counts its writes per stage, and every path keeps the count it
   // saw when it last wrote or inherited the stage. A read through a pointer whose memory has been
   // written since then reads another path's LLRs.

@@ -4,44 +4,51 @@
 // pipeline: the negative values are picked in the execute cycle, summed in the next, and
 // subtracted from the metric with saturation in the one after. A one-value row (a frozen leaf)
 // skips the tree and lands a cycle earlier, which a leaf right after it needs. A decision step replaces the metrics with the new list's.
-module cal_polar_metric (
+module cal_polar_metric #(
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    localparam int unsigned NumPaths = Cfg.ListSize,
+    localparam int unsigned NumPe = Cfg.PePerPath,
+    localparam int unsigned IntW = Cfg.IntBits,
+    localparam int unsigned MetricW = Cfg.MetricBits,
+    localparam int unsigned LimitW = Cfg.LimitBits,
+    localparam int unsigned PathW = $clog2(NumPaths),
+    localparam int unsigned ElemW = cal_polar_core_pkg::elem_bits(Cfg.PePerPath)
+) (
     input logic clk,
     input logic rst_n,
 
     input logic start,
 
     // Values of a zero row, from the processing elements
-    input logic pen_valid,
-    input logic pen_single,
-    input logic [cal_polar_core_pkg::ElemW-1:0] pen_count,
-    input logic [cal_polar_pkg::NumPaths-1:0] pen_path,
-    input  logic [cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::NumPe-1:0][cal_polar_pkg::IntW-1:0] pen_value,
-    output logic pen_busy,
+    input  logic                                     pen_valid,
+    input  logic                                     pen_single,
+    input  logic [   ElemW-1:0]                      pen_count,
+    input  logic [NumPaths-1:0]                      pen_path,
+    input  logic [NumPaths-1:0][NumPe-1:0][IntW-1:0] pen_value,
+    output logic                                     pen_busy,
 
     // New list of a decision step
-    input logic                                                           copy_valid,
-    input logic [cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::MetricW-1:0] copy_metric,
+    input logic                             copy_valid,
+    input logic [NumPaths-1:0][MetricW-1:0] copy_metric,
 
-    output logic [cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::MetricW-1:0] metric,
+    output logic [NumPaths-1:0][MetricW-1:0] metric,
 
     // Stops, from flops
-    input  logic [cal_polar_pkg::NumPaths-1:0] live,
-    input  logic [cal_polar_pkg::NumPaths-1:0] pass,
-    input  logic [  cal_polar_pkg::LimitW-1:0] limit,
-    output logic                               crc_fail,
-    output logic                               limit_fail,
+    input  logic [NumPaths-1:0] live,
+    input  logic [NumPaths-1:0] pass,
+    input  logic [  LimitW-1:0] limit,
+    output logic                crc_fail,
+    output logic                limit_fail,
 
     // Winner: the passing live path of lowest metric, lowest slot among equals
-    input  logic                              win_start,
-    output logic                              win_valid,
-    output logic [  cal_polar_pkg::PathW-1:0] win_slot,
-    output logic [cal_polar_pkg::MetricW-1:0] win_metric,
-    output logic                              win_above
+    input  logic               win_start,
+    output logic               win_valid,
+    output logic [  PathW-1:0] win_slot,
+    output logic [MetricW-1:0] win_metric,
+    output logic               win_above
 );
 
-  import cal_polar_pkg::*;
-  import cal_polar_core_pkg::*;
-
+  localparam int unsigned PenaltyW = cal_polar_core_pkg::penalty_bits(Cfg.PePerPath, Cfg.IntBits);
   localparam logic [MetricW-1:0] MetricMax = '1;
   localparam int unsigned HalfPaths = NumPaths / 2;
 
@@ -153,9 +160,20 @@ module cal_polar_metric (
     limit_fail = limit != '0 && (above | ~live) == '1;
   end
 
-  // Winner in two cycles: four pairs to two, then the last compare
+  // Winner in two cycles: the best of each half of the slots, then the last compare
   function automatic entry_t better(entry_t low, entry_t high);
     return (low.valid && (!high.valid || low.metric <= high.metric)) ? low : high;
+  endfunction
+
+  function automatic entry_t best_of(entry_t [HalfPaths-1:0] group);
+    entry_t [HalfPaths-1:0] level;
+    level = group;
+    for (int span = 1; span < HalfPaths; span *= 2) begin
+      for (int k = 0; k + span < HalfPaths; k += 2 * span) begin
+        level[k] = better(level[k], level[k+span]);
+      end
+    end
+    return level[0];
   endfunction
 
   entry_t [NumPaths-1:0] entries;
@@ -169,13 +187,7 @@ module cal_polar_metric (
   end
 
   for (genvar h = 0; h < 2; h++) begin : g_half
-    assign halves_next[h] = better(
-        better(
-            entries[HalfPaths*h], entries[HalfPaths*h+1]
-        ),
-        better(
-            entries[HalfPaths*h+2], entries[HalfPaths*h+3])
-    );
+    assign halves_next[h] = best_of(entries[HalfPaths*h+:HalfPaths]);
   end
   assign best = better(halves[0], halves[1]);
 
@@ -201,8 +213,10 @@ module cal_polar_metric (
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) copy_valid |-> !pen_busy);
   assert property (@(posedge clk) disable iff (!rst_n) halves_valid |-> best.valid);
+`endif
 
 endmodule

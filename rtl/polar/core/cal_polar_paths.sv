@@ -3,35 +3,47 @@
 // Each decision step rebuilds every live slot from its parent's state and the bit it took. The
 // leaf's role is held by the core from two cycles before the update, so we look up its CRC column,
 // CRC bit and RNTI bits ahead, and the update itself is a parent mux followed by one step of logic.
-module cal_polar_paths (
+module cal_polar_paths #(
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    localparam int unsigned NumPaths = Cfg.ListSize,
+    localparam int unsigned NumRntis = Cfg.Rntis,
+    localparam int unsigned PathW = $clog2(NumPaths),
+    localparam int unsigned RntiIdxW = $clog2(NumRntis)
+) (
     input logic clk,
     input logic rst_n,
 
     // Start of a decode: slot 0 takes the start state
-    input logic                                                         init,
-    input logic [      cal_polar_pkg::AW-1:0]                           a,
-    input logic [    cal_polar_pkg::CrcW-1:0]                           crc_start,
-    input logic [cal_polar_pkg::NumRntis-1:0][cal_polar_pkg::RntiW-1:0] rnti,
-    input logic [cal_polar_pkg::NumRntis-1:0]                           rnti_mask,
+    input logic                                                     init,
+    input logic [  cal_polar_pkg::AW-1:0]                           a,
+    input logic [cal_polar_pkg::CrcW-1:0]                           crc_start,
+    input logic [           NumRntis-1:0][cal_polar_pkg::RntiW-1:0] rnti,
+    input logic [           NumRntis-1:0]                           rnti_mask,
 
     // Decision step: new slot j copies slot parent[j] and takes bit[j] in the given role
-    input logic                                                                         update,
-    input logic                 [cal_polar_pkg::NumPaths-1:0]                           upd_live,
-    input logic                 [cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::PathW-1:0] upd_parent,
-    input logic                 [cal_polar_pkg::NumPaths-1:0]                           upd_bit,
-    input cal_polar_pkg::role_t                                                         upd_role,
+    input logic                                           update,
+    input logic                 [NumPaths-1:0]            upd_live,
+    input logic                 [NumPaths-1:0][PathW-1:0] upd_parent,
+    input logic                 [NumPaths-1:0]            upd_bit,
+    input cal_polar_pkg::role_t                           upd_role,
 
     // State after the last update, from flops
-    output logic [cal_polar_pkg::NumPaths-1:0]                              pass,
-    output logic [cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::NumRntis-1:0] mask,
+    output logic [NumPaths-1:0]               pass,
+    output logic [NumPaths-1:0][NumRntis-1:0] mask,
 
     // Winner read-out
-    input  logic [   cal_polar_pkg::PathW-1:0] winner,
-    output logic [    cal_polar_pkg::MaxA-1:0] winner_payload,
-    output logic [cal_polar_pkg::RntiIdxW-1:0] winner_rnti
+    input  logic [              PathW-1:0] winner,
+    output logic [cal_polar_pkg::MaxA-1:0] winner_payload,
+    output logic [           RntiIdxW-1:0] winner_rnti
 );
 
-  import cal_polar_pkg::*;
+  import cal_polar_pkg::AW;
+  import cal_polar_pkg::CrcW;
+  import cal_polar_pkg::MaxA;
+  import cal_polar_pkg::MinA;
+  import cal_polar_pkg::RntiW;
+  import cal_polar_pkg::RoleIdxW;
+  import cal_polar_pkg::role_t;
 
   localparam int unsigned CrcIdxW = $clog2(CrcW);
   localparam int unsigned RntiBitW = $clog2(RntiW);

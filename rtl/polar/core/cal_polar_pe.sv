@@ -1,18 +1,20 @@
 // Polar decoder processing elements of one path: min-sum f and g on registered operands
-module cal_polar_pe (
+module cal_polar_pe #(
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    localparam int unsigned NumPe = Cfg.PePerPath,
+    localparam int unsigned IntW = Cfg.IntBits
+) (
     input logic clk,
 
     // Operands, each element loads only when its bit of load is set
-    input logic [cal_polar_pkg::NumPe-1:0]                          load,
-    input logic                                                     right_in,
-    input logic [cal_polar_pkg::NumPe-1:0][cal_polar_pkg::IntW-1:0] a_in,
-    input logic [cal_polar_pkg::NumPe-1:0][cal_polar_pkg::IntW-1:0] b_in,
-    input logic [cal_polar_pkg::NumPe-1:0]                          u_in,
+    input logic [NumPe-1:0]           load,
+    input logic                       right_in,
+    input logic [NumPe-1:0][IntW-1:0] a_in,
+    input logic [NumPe-1:0][IntW-1:0] b_in,
+    input logic [NumPe-1:0]           u_in,
 
-    output logic [cal_polar_pkg::NumPe-1:0][cal_polar_pkg::IntW-1:0] result
+    output logic [NumPe-1:0][IntW-1:0] result
 );
-
-  import cal_polar_pkg::*;
 
   localparam int unsigned MagW = IntW - 1;
   localparam int unsigned SumW = IntW + 1;

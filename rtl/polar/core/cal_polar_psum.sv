@@ -4,32 +4,41 @@
 // u at leaf i is added into every stage at once: bit m of stage c takes u when m has no bit
 // outside i mod 2^c. The node of a stage is cleared when it is entered as a left child, so a g
 // reads the finished sum of its left child. Zero nodes add nothing.
-module cal_polar_psum (
+module cal_polar_psum #(
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    parameter int unsigned LogMaxN = cal_polar_pkg::MaxLogN,
+    localparam int unsigned NumPaths = Cfg.ListSize,
+    localparam int unsigned NumPe = Cfg.PePerPath,
+    localparam int unsigned PathW = $clog2(NumPaths),
+    localparam int unsigned StageW = cal_polar_core_pkg::stage_bits(LogMaxN),
+    localparam int unsigned RowW = cal_polar_core_pkg::row_bits(Cfg.PePerPath, LogMaxN),
+    localparam int unsigned LeafW = LogMaxN
+) (
     input logic clk,
     input logic rst_n,
 
     input logic start,
 
     // Entry of a left child: its stage starts from zero
-    input logic                                  clear_valid,
-    input logic [cal_polar_core_pkg::StageW-1:0] clear_stage,
+    input logic              clear_valid,
+    input logic [StageW-1:0] clear_stage,
 
     // New list of a decision step at leaf leaf_index
-    input logic                                                           copy_valid,
-    input logic [  cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::PathW-1:0] copy_parent,
-    input logic [  cal_polar_pkg::NumPaths-1:0]                           copy_bit,
-    input logic [cal_polar_core_pkg::LeafW-2:0]                           leaf_index,
+    input logic                           copy_valid,
+    input logic [NumPaths-1:0][PathW-1:0] copy_parent,
+    input logic [NumPaths-1:0]            copy_bit,
+    input logic [   LeafW-2:0]            leaf_index,
 
     // Bits of one row of a stage for g, of the new list while it arrives
-    input  logic [cal_polar_core_pkg::StageW-1:0]                           rd_stage,
-    input  logic [  cal_polar_core_pkg::RowW-1:0]                           rd_row,
-    output logic [   cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::NumPe-1:0] rd_bits
+    input  logic [  StageW-1:0]            rd_stage,
+    input  logic [    RowW-1:0]            rd_row,
+    output logic [NumPaths-1:0][NumPe-1:0] rd_bits
 );
 
-  import cal_polar_pkg::*;
-  import cal_polar_core_pkg::*;
+  localparam int unsigned NumStages = LogMaxN;
 
-  localparam int unsigned NumStages = MaxLogN;
+  // Partial sums of one path, stage s at bits 2^s - 1 and up
+  localparam int unsigned PsumW = (1 << LogMaxN) - 1;
 
   typedef logic [NumPe-1:0] bits_t;
 
@@ -108,7 +117,9 @@ module cal_polar_psum (
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) !(copy_valid && clear_valid));
+`endif
 
 endmodule

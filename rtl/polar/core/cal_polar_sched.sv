@@ -5,23 +5,34 @@
 // finished node returns to the nearest ancestor whose right child is still to do, found from the
 // trailing ones of its heap index. The walk depends on the code alone, so it runs ahead of the
 // datapath and waits only for op_ready.
-module cal_polar_sched (
+module cal_polar_sched #(
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    parameter int unsigned LogMaxN = cal_polar_pkg::MaxLogN,
+    parameter type sched_op_t = logic,
+    localparam int unsigned StageW = cal_polar_core_pkg::stage_bits(LogMaxN),
+    localparam int unsigned NodeMapW = 2 << LogMaxN
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                  start,
-    input logic                                  stop,
-    input logic [cal_polar_core_pkg::StageW-1:0] log_n,
-    input logic [   cal_polar_pkg::NodeMapW-1:0] zero,
+    input logic                start,
+    input logic                stop,
+    input logic [  StageW-1:0] log_n,
+    input logic [NodeMapW-1:0] zero,
 
-    output logic                          op_valid,
-    input  logic                          op_ready,
-    output cal_polar_core_pkg::sched_op_t op
+    output logic      op_valid,
+    input  logic      op_ready,
+    output sched_op_t op
 );
 
-  import cal_polar_pkg::*;
-  import cal_polar_core_pkg::*;
-
+  localparam int unsigned NumPe = Cfg.PePerPath;
+  localparam int unsigned PeLog = cal_polar_core_pkg::pe_log(Cfg.PePerPath);
+  localparam int unsigned RowW = cal_polar_core_pkg::row_bits(Cfg.PePerPath, LogMaxN);
+  localparam int unsigned HalfW = RowW + 1;
+  localparam int unsigned HeapW = LogMaxN + 1;
+  localparam int unsigned LeafW = LogMaxN;
+  localparam int unsigned ElemW = cal_polar_core_pkg::elem_bits(Cfg.PePerPath);
+  localparam int unsigned MaxN = 1 << LogMaxN;
   localparam int unsigned TrailW = $clog2(HeapW + 1);
 
   logic              walking;
@@ -43,9 +54,9 @@ module cal_polar_sched (
   logic              tree_done;
 
   // Children of the current node
-  assign child_zero = zero[{heap[MaxLogN-1:0], 1'b0}+:2];
+  assign child_zero = zero[{heap[LogMaxN-1:0], 1'b0}+:2];
   assign zero_child = right ? child_zero[1] : child_zero[0];
-  assign half = (stage >= StageW'(5)) ? HalfW'(1) << (stage - StageW'(5)) : HalfW'(1);
+  assign half = (stage >= StageW'(PeLog + 1)) ? HalfW'(1) << (stage - StageW'(PeLog + 1)) : HalfW'(1);
   assign last = {1'b0, row} == half - HalfW'(1);
 
   always_comb begin
@@ -59,7 +70,7 @@ module cal_polar_sched (
     op.row = row;
     op.last = last;
     op.half = half;
-    op.count = (stage >= StageW'(5)) ? ElemW'(NumPe) : ElemW'(1) << (stage - StageW'(1));
+    op.count = (stage >= StageW'(PeLog + 1)) ? ElemW'(NumPe) : ElemW'(1) << (stage - StageW'(1));
     op.leaf_index = {heap[LeafW-2:0], right};
     if (ending) begin
       op.zero = 1'b0;
@@ -99,12 +110,12 @@ module cal_polar_sched (
     end else if (start) begin
       walking    <= 1'b1;
       ending     <= 1'b0;
-      heap       <= HeapW'(1) << (StageW'(MaxLogN) - log_n);
+      heap       <= HeapW'(1) << (StageW'(LogMaxN) - log_n);
       stage      <= log_n;
       right      <= 1'b0;
       row        <= '0;
       root_stage <= log_n;
-      root_heap  <= HeapW'(1) << (StageW'(MaxLogN) - log_n);
+      root_heap  <= HeapW'(1) << (StageW'(LogMaxN) - log_n);
     end else if (advance) begin
       if (ending) begin
         ending <= 1'b0;
@@ -132,10 +143,12 @@ module cal_polar_sched (
     end
   end
 
+`ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) walking |-> stage >= StageW'(1));
   assert property (@(posedge clk) disable iff (!rst_n) walking |-> stage <= root_stage);
   assert property (@(posedge clk) disable iff (!rst_n) walking |-> heap < HeapW'(MaxN));
   assert property (@(posedge clk) disable iff (!rst_n) !(walking && ending));
+`endif
 
 endmodule

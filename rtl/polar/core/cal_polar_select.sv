@@ -1,28 +1,32 @@
-// Polar decoder list selection: 8 paths to 16 candidates, the best 8 kept
+// Polar decoder list selection: L paths to 2L candidates, the best L kept
 //
-// Every live path offers two candidates, c = 2p + b, and we keep the eight that come first by
-// metric and then by c. The first stage forms the candidate metrics and compares every pair. The
-// second stage counts for each candidate how many others come first (its rank), keeps those of
-// rank below eight and packs them into the new slots in candidate order.
-module cal_polar_select (
+// Every live path offers two candidates, c = 2p + b, and we keep the L that come first by metric
+// and then by c (L = 8 in the shipped build). The first stage forms the candidate metrics and
+// compares every pair. The second stage counts for each candidate how many others come first (its
+// rank), keeps those of rank below L and packs them into the new slots in candidate order.
+module cal_polar_select #(
+    parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
+    localparam int unsigned NumPaths = Cfg.ListSize,
+    localparam int unsigned IntW = Cfg.IntBits,
+    localparam int unsigned MetricW = Cfg.MetricBits,
+    localparam int unsigned PathW = $clog2(NumPaths)
+) (
     input logic clk,
     input logic rst_n,
 
     // One decision step, at most one every three cycles
-    input logic                                                           in_valid,
-    input logic [cal_polar_pkg::NumPaths-1:0]                             in_live,
-    input logic [cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::MetricW-1:0] in_metric,
-    input logic [cal_polar_pkg::NumPaths-1:0][   cal_polar_pkg::IntW-1:0] in_llr,
+    input logic                             in_valid,
+    input logic [NumPaths-1:0]              in_live,
+    input logic [NumPaths-1:0][MetricW-1:0] in_metric,
+    input logic [NumPaths-1:0][   IntW-1:0] in_llr,
 
     // New list, two cycles after in_valid, by new slot
-    output logic                                                           out_valid,
-    output logic [cal_polar_pkg::NumPaths-1:0]                             out_live,
-    output logic [cal_polar_pkg::NumPaths-1:0][  cal_polar_pkg::PathW-1:0] out_parent,
-    output logic [cal_polar_pkg::NumPaths-1:0]                             out_bit,
-    output logic [cal_polar_pkg::NumPaths-1:0][cal_polar_pkg::MetricW-1:0] out_metric
+    output logic                             out_valid,
+    output logic [NumPaths-1:0]              out_live,
+    output logic [NumPaths-1:0][  PathW-1:0] out_parent,
+    output logic [NumPaths-1:0]              out_bit,
+    output logic [NumPaths-1:0][MetricW-1:0] out_metric
 );
-
-  import cal_polar_pkg::*;
 
   localparam int unsigned NumCand = 2 * NumPaths;
   localparam int unsigned CandW = $clog2(NumCand);
@@ -78,7 +82,7 @@ module cal_polar_select (
     return less[0] | equal[0];
   endfunction
 
-  // Sum of a metric and a 7-bit magnitude with a carry in, as a parallel prefix
+  // Sum of a metric and an LLR magnitude with a carry in, as a parallel prefix
   function automatic logic [MetricW:0] add_wide(logic [MetricW-1:0] metric, logic [MagW-1:0] addend,
                                                 logic carry);
     logic [MetricW-1:0] other;
@@ -214,7 +218,7 @@ module cal_polar_select (
       end
     end
 
-    // Kept when fewer than eight candidates come first
+    // Kept when fewer than L candidates come first
     assign sorted  = NumPaths'(sort_ones(beaten));
     assign keep[i] = stage_live[i/2] && !sorted[NumPaths-1];
   end
@@ -315,7 +319,7 @@ module cal_polar_select (
     check_metric[1] <= check_metric[0];
   end
 
-  // Outputs: two cycles after the step, a prefix of min(8, 2 live) slots
+  // Outputs: two cycles after the step, a prefix of min(L, 2 live) slots
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##2 out_valid);
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, 2));
   assert property (@(posedge clk) disable iff (!rst_n)

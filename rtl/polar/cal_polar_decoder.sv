@@ -55,6 +55,7 @@ module cal_polar_decoder #(
 
   localparam int unsigned SizeIndexW = `CAL_POLAR_INDEX_W(Cfg.Sizes);
   localparam int unsigned BufferWidth = LlrsPerBeat * Cfg.LlrBits;
+  localparam int unsigned RowW = MaxLogN - $clog2(Cfg.PePerPath);
 
   // Limits of the units outside the core: eight LLRs of 8 bits a beat, num_sizes and the BUILD
   // register fields, and channel LLRs no wider than the port's
@@ -92,71 +93,71 @@ module cal_polar_decoder #(
   assign unit_clk_en = power_enable | {NumGatedUnits{test_mode}};
 
   // Intake outputs
-  logic                                             intake_req_ready;
-  logic                                             intake_llr_tready;
-  logic                                             job_valid;
-  req_t                                             job_req;
-  status_e                                          job_status;
-  logic                                             job_buffer;
-  logic        [ BufferWidth-1:0]                   jb_rdata;
-  logic                                             intake_ev_job;
-  logic                                             intake_ev_req_error;
-  logic                                             intake_ev_llr_error;
-  logic                                             intake_ev_id_discard;
-  logic                                             intake_idle;
+  logic                                              intake_req_ready;
+  logic                                              intake_llr_tready;
+  logic                                              job_valid;
+  req_t                                              job_req;
+  status_e                                           job_status;
+  logic                                              job_buffer;
+  logic        [  BufferWidth-1:0]                   jb_rdata;
+  logic                                              intake_ev_job;
+  logic                                              intake_ev_req_error;
+  logic                                              intake_ev_llr_error;
+  logic                                              intake_ev_id_discard;
+  logic                                              intake_idle;
 
   // Search and rate recovery outputs
-  logic                                             job_ready;
-  logic                                             release_valid;
-  logic                                             release_buffer;
-  logic                                             rate_valid;
-  logic                                             rate_ready;
-  rate_req_t                                        rate_req;
-  logic                                             rate_done;
-  logic                                             dec_valid;
-  decode_req_t                                      dec_req;
-  code_table_t [NumTableSets-1:0]                   tables;
-  logic                                             out_ready;
-  logic                                             alloc_valid;
-  logic                                             fill_valid;
-  logic                                             fill_entry;
-  rsp_t                                             fill_rsp;
-  logic                                             search_ev_decode;
-  logic                                             search_ev_found;
-  logic                                             search_ev_crc_stop;
-  logic                                             search_ev_metric_stop;
-  logic        [    SizeIndexW:0]                   search_ev_sizes_skipped;
-  logic                                             search_idle;
-  logic                                             jb_read;
-  logic                                             jb_buffer;
-  logic        [       BeatW-1:0]                   jb_addr;
-  logic        [ ChanRowLlrs-1:0][Cfg.ChanBits-1:0] chan_llr_a;
-  logic        [ ChanRowLlrs-1:0][Cfg.ChanBits-1:0] chan_llr_b;
-  logic                                             rate_idle;
+  logic                                              job_ready;
+  logic                                              release_valid;
+  logic                                              release_buffer;
+  logic                                              rate_valid;
+  logic                                              rate_ready;
+  rate_req_t                                         rate_req;
+  logic                                              rate_done;
+  logic                                              dec_valid;
+  decode_req_t                                       dec_req;
+  code_table_t [ NumTableSets-1:0]                   tables;
+  logic                                              out_ready;
+  logic                                              alloc_valid;
+  logic                                              fill_valid;
+  logic                                              fill_entry;
+  rsp_t                                              fill_rsp;
+  logic                                              search_ev_decode;
+  logic                                              search_ev_found;
+  logic                                              search_ev_crc_stop;
+  logic                                              search_ev_metric_stop;
+  logic        [     SizeIndexW:0]                   search_ev_sizes_skipped;
+  logic                                              search_idle;
+  logic                                              jb_read;
+  logic                                              jb_buffer;
+  logic        [        BeatW-1:0]                   jb_addr;
+  logic        [Cfg.PePerPath-1:0][Cfg.ChanBits-1:0] chan_llr_a;
+  logic        [Cfg.PePerPath-1:0][Cfg.ChanBits-1:0] chan_llr_b;
+  logic                                              rate_idle;
 
   // Core outputs
-  logic                                             dec_ready;
-  logic                                             chan_buffer;
-  logic        [    ChanRowW-1:0]                   chan_row_a;
-  logic        [    ChanRowW-1:0]                   chan_row_b;
-  logic                                             out_valid;
-  decode_rsp_t                                      out_rsp;
-  logic                                             core_idle;
+  logic                                              dec_ready;
+  logic                                              chan_buffer;
+  logic        [         RowW-1:0]                   chan_row_a;
+  logic        [         RowW-1:0]                   chan_row_b;
+  logic                                              out_valid;
+  decode_rsp_t                                       out_rsp;
+  logic                                              core_idle;
 
   // Output entry outputs
-  logic                                             alloc_ready;
-  logic                                             alloc_entry;
-  logic                                             entries_rsp_valid;
-  logic                                             output_idle;
+  logic                                              alloc_ready;
+  logic                                              alloc_entry;
+  logic                                              entries_rsp_valid;
+  logic                                              output_idle;
 
   // Clock enables. A unit is clocked while it has work or an input for it is valid. The terms
   // use the raw outputs of the other gated units: a stopped unit is idle and offers nothing, and
   // masked terms would close a loop through the enables.
-  logic                                             intake_busy;
-  logic                                             intake_enable;
-  logic                                             search_enable;
-  logic                                             core_enable;
-  logic                                             in_reset;
+  logic                                              intake_busy;
+  logic                                              intake_enable;
+  logic                                              search_enable;
+  logic                                              core_enable;
+  logic                                              in_reset;
 
   assign intake_busy = !intake_idle;
   assign intake_enable = intake_busy || req_valid || llr_tvalid || jb_read || release_valid;
@@ -304,7 +305,13 @@ module cal_polar_decoder #(
   );
 
   // List decoder core
-  cal_polar_core u_core (
+  cal_polar_core #(
+      .Cfg         (Cfg),
+      .LogMaxN     (MaxLogN),
+      .decode_req_t(decode_req_t),
+      .decode_rsp_t(decode_rsp_t),
+      .code_table_t(code_table_t)
+  ) u_core (
       .clk        (gated_clk[UnitCore]),
       .rst_n      (rst_n_sync),
       .dec_valid  (dec_valid_masked),

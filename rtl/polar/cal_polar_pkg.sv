@@ -61,7 +61,7 @@ package cal_polar_pkg;
   localparam int unsigned NumTableSets = 2;
   localparam int unsigned NumEntries = 2;
   localparam int unsigned ReqFifoDepth = 2;
-  localparam int unsigned ChanRowLlrs = 16;
+  localparam int unsigned ChanRowLlrs = NumPe;
   localparam int unsigned ChanRows = MaxN / ChanRowLlrs;
   localparam int unsigned NodeMapW = 2 * MaxN;
 

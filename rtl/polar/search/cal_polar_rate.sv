@@ -9,7 +9,9 @@ module cal_polar_rate #(
     parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
     localparam int unsigned LlrBits = Cfg.LlrBits,
     localparam int unsigned ChanBits = Cfg.ChanBits,
-    localparam int unsigned BufferWidth = cal_polar_pkg::LlrsPerBeat * Cfg.LlrBits
+    localparam int unsigned BufferWidth = cal_polar_pkg::LlrsPerBeat * Cfg.LlrBits,
+    localparam int unsigned RowLlrs = Cfg.PePerPath,
+    localparam int unsigned RowW = cal_polar_pkg::MaxLogN - $clog2(Cfg.PePerPath)
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,12 +28,12 @@ module cal_polar_rate #(
     output logic [cal_polar_pkg::BeatW-1:0] jb_addr,
     input  logic [         BufferWidth-1:0] jb_rdata,
 
-    // Channel reads of the core, two rows of 16 LLRs, combinational
-    input  logic                                                chan_buffer,
-    input  logic [   cal_polar_pkg::ChanRowW-1:0]               chan_row_a,
-    input  logic [   cal_polar_pkg::ChanRowW-1:0]               chan_row_b,
-    output logic [cal_polar_pkg::ChanRowLlrs-1:0][ChanBits-1:0] chan_llr_a,
-    output logic [cal_polar_pkg::ChanRowLlrs-1:0][ChanBits-1:0] chan_llr_b,
+    // Channel reads of the core, two rows of one LLR per element, combinational
+    input  logic                             chan_buffer,
+    input  logic [   RowW-1:0]               chan_row_a,
+    input  logic [   RowW-1:0]               chan_row_b,
+    output logic [RowLlrs-1:0][ChanBits-1:0] chan_llr_a,
+    output logic [RowLlrs-1:0][ChanBits-1:0] chan_llr_b,
 
     output logic idle
 );
@@ -247,10 +249,10 @@ module cal_polar_rate #(
   end
 
   // Channel buffers
-  logic                                                     clear;
-  logic [      ChanBits-1:0]                                clear_value;
-  logic [NumChanBuffers-1:0][ChanRowLlrs-1:0][ChanBits-1:0] buffer_llr_a;
-  logic [NumChanBuffers-1:0][ChanRowLlrs-1:0][ChanBits-1:0] buffer_llr_b;
+  logic                                                 clear;
+  logic [      ChanBits-1:0]                            clear_value;
+  logic [NumChanBuffers-1:0][RowLlrs-1:0][ChanBits-1:0] buffer_llr_a;
+  logic [NumChanBuffers-1:0][RowLlrs-1:0][ChanBits-1:0] buffer_llr_b;
 
   assign clear = state == StatePrepare && !repetition;
   assign clear_value = request.mode == ModeShortening ? ChanBits'(ChanMax) : '0;

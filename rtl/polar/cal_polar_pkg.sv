@@ -145,6 +145,14 @@ package cal_polar_pkg;
     logic [RoleIdxW-1:0] index;
   } role_t;
 
+  // Request error rules of the specification, one flag each
+  typedef struct packed {
+    logic mask;
+    logic a;
+    logic sizes;
+    logic al;
+  } req_rules_t;
+
   // Records of the shipped build
   `CAL_POLAR_TYPEDEF_PORTS(PolarCfg)
   `CAL_POLAR_TYPEDEF_INTERNAL(PolarCfg, MaxLogN)

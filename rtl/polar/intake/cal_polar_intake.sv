@@ -112,12 +112,13 @@ module cal_polar_intake #(
   );
 
   // Requests waiting for their packet, oldest at the head
-  waiting_t waiting_in;
-  waiting_t waiting;
-  logic     waiting_ready;
-  logic     waiting_valid;
-  logic     pair_end;
-  logic     unused_waiting_empty;
+  waiting_t   waiting_in;
+  req_rules_t req_rules;
+  waiting_t   waiting;
+  logic       waiting_ready;
+  logic       waiting_valid;
+  logic       pair_end;
+  logic       unused_waiting_empty;
 
   assign waiting_in.job_id  = req.job_id;
   assign waiting_in.al_log2 = req.al_log2;
@@ -129,6 +130,7 @@ module cal_polar_intake #(
       .num_sizes(req.num_sizes),
       .size_a   (req.size_a),
       .rnti_mask(req.rnti_mask),
+      .rules    (req_rules),
       .error    (waiting_in.req_error)
   );
 
@@ -163,6 +165,8 @@ module cal_polar_intake #(
   mode_e                     beat_mode;
   logic  [        BeatW-1:0] beat_index;
   logic                      beat_buffer;
+  logic                      count_bad;
+  logic                      keep_bad;
   logic                      beat_bad;
   logic                      beat_failed;
   logic                      write_beat;
@@ -199,12 +203,15 @@ module cal_polar_intake #(
   // Beat count and tkeep checks against the waiting request's AL
   always_comb begin
     if (llr_tlast) begin
-      beat_bad = beat_index != last_beat_index(waiting.al_log2) ||
-          llr_tkeep != last_beat_keep(waiting.al_log2);
+      count_bad = beat_index != last_beat_index(waiting.al_log2);
+      keep_bad  = llr_tkeep != last_beat_keep(waiting.al_log2);
     end else begin
-      beat_bad = beat_index == last_beat_index(waiting.al_log2) || llr_tkeep != '1;
+      count_bad = beat_index == last_beat_index(waiting.al_log2);
+      keep_bad  = llr_tkeep != '1;
     end
   end
+
+  assign beat_bad = count_bad || keep_bad;
 
   assign beat_failed = beat_bad || (in_packet && packet_error);
   assign write_beat = beat && beat_mode == ModeWrite && !beat_failed;
@@ -402,6 +409,50 @@ module cal_polar_intake #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {req_ready, llr_tready, job_valid, idle}
   ));
+
+  // Which LLR rules a packet broke so far
+  logic packet_count_bad;
+  logic packet_keep_bad;
+  logic count_seen;
+  logic keep_seen;
+
+  assign count_seen = count_bad || (in_packet && packet_count_bad);
+  assign keep_seen  = keep_bad || (in_packet && packet_keep_bad);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_count_bad <= 1'b0;
+      packet_keep_bad  <= 1'b0;
+    end else if (beat) begin
+      packet_count_bad <= count_seen;
+      packet_keep_bad  <= keep_seen;
+    end
+  end
+
+  // Request and LLR errors, each rule alone
+  logic one_rule;
+
+  assign one_rule = request_accept && $onehot(req_rules);
+
+  cov_req_error_al :
+  cover property (@(posedge clk) disable iff (!rst_n) one_rule && req_rules.al);
+  cov_req_error_sizes :
+  cover property (@(posedge clk) disable iff (!rst_n) one_rule && req_rules.sizes);
+  cov_req_error_a :
+  cover property (@(posedge clk) disable iff (!rst_n) one_rule && req_rules.a);
+  cov_req_error_mask :
+  cover property (@(posedge clk) disable iff (!rst_n) one_rule && req_rules.mask);
+  cov_llr_error_beats :
+  cover property (@(posedge clk) disable iff (!rst_n) llr_fail && count_seen && !keep_seen);
+  cov_llr_error_keep :
+  cover property (@(posedge clk) disable iff (!rst_n) llr_fail && keep_seen && !count_seen);
+
+  // Packet discarded by id, and a packet held back with both job buffers taken
+  cov_id_discard :
+  cover property (@(posedge clk) disable iff (!rst_n) first_beat && beat_mode == ModeDiscard);
+  cov_job_buffers_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  llr_tvalid && waiting_valid && !in_packet && !waiting.req_error && !buffer_free);
 `endif
 
 endmodule

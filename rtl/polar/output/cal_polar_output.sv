@@ -6,8 +6,8 @@
 module cal_polar_output #(
     parameter type rsp_t = cal_polar_pkg::rsp_t
 ) (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Allocation in request order, entry index valid with alloc_ready
     input  logic alloc_valid,
@@ -15,9 +15,9 @@ module cal_polar_output #(
     output logic alloc_entry,
 
     // Fill of an allocated entry
-    input  logic fill_valid,
-    input  logic fill_entry,
-    input  rsp_t fill_rsp,
+    input logic fill_valid,
+    input logic fill_entry,
+    input rsp_t fill_rsp,
 
     // Responses
     output logic rsp_valid,
@@ -97,6 +97,10 @@ module cal_polar_output #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    alloc_pointer != send_pointer |-> used[send_pointer] && !used[alloc_pointer]);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({alloc_ready, rsp_valid, idle}));
+
+  // Both entries filled while the response is held
+  cov_entries_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &filled && rsp_valid && !rsp_ready);
 `endif
 
 endmodule

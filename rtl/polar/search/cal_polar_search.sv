@@ -671,7 +671,8 @@ module cal_polar_search #(
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> entry_open[fill_entry]);
 
   // A good job arrives with a well-formed request
-  logic job_req_error;
+  logic       job_req_error;
+  req_rules_t unused_job_req_rules;
 
   cal_polar_req_check #(
       .Cfg(Cfg)
@@ -680,6 +681,7 @@ module cal_polar_search #(
       .num_sizes(job_req.num_sizes),
       .size_a   (job_req.size_a),
       .rnti_mask(job_req.rnti_mask),
+      .rules    (unused_job_req_rules),
       .error    (job_req_error)
   );
 
@@ -744,6 +746,20 @@ module cal_polar_search #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {job_ready, alloc_valid, dec_valid, rate_valid, out_ready, release_valid, fill_valid, idle}
   ));
+
+  // Sizes skipped, found late, and decoded from an earlier size's channel LLRs
+  cov_size_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && !pick_decode);
+  cov_found_second_size :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                                         outcome && found && core_size == SizeIndexW'(1));
+  cov_found_last_of_four :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                                          outcome && found && core_size == SizeIndexW'(3)
+                                          && job[core_slot].num_sizes == NumSizesW'(4));
+  cov_rate_reused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                                   dispatch && !plan[walk_slot].need_rate[walk_size]);
 `endif
 
 endmodule

@@ -411,6 +411,14 @@ module cal_polar_setup #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {busy, done, scan_reading, role_reading}
   ));
+
+  // A code set up in each rate-matching mode
+  cov_mode_repetition :
+  cover property (@(posedge clk) disable iff (!rst_n) done && size_mode == ModeRepetition);
+  cov_mode_puncturing :
+  cover property (@(posedge clk) disable iff (!rst_n) done && size_mode == ModePuncturing);
+  cov_mode_shortening :
+  cover property (@(posedge clk) disable iff (!rst_n) done && size_mode == ModeShortening);
 `endif
 
 endmodule

@@ -57,11 +57,11 @@ module cal_polar_decoder #(
   localparam int unsigned BufferWidth = LlrsPerBeat * Cfg.LlrBits;
   localparam int unsigned RowW = MaxLogN - $clog2(Cfg.PePerPath);
 
-  // Limits of the units outside the core: eight LLRs of 8 bits a beat, num_sizes and the BUILD
-  // register fields, and channel LLRs no wider than the port's
-  if (Cfg.LlrBits != 8 || Cfg.ChanBits < 2 || Cfg.ChanBits > Cfg.LlrBits || Cfg.Sizes < 1
-      || Cfg.Sizes > 7 || Cfg.Rntis < 1 || Cfg.Rntis > 15 || Cfg.IntBits > 15
-      || Cfg.ListSize > 255 || Cfg.PePerPath > 255) begin : g_config_error
+  // Configurations that the units are built for. Sizes is a power of two so that no size index
+  // reads past its array, and one RNTI would give the core's RNTI index no bits.
+  if (Cfg.LlrBits != 8 || Cfg.ChanBits < 2 || Cfg.ChanBits > Cfg.LlrBits
+      || !(Cfg.Sizes inside {1, 2, 4}) || Cfg.Rntis < 2 || Cfg.Rntis > 15 || Cfg.IntBits > 15
+      || !(Cfg.ListSize inside {2, 4, 8}) || !(Cfg.PePerPath inside {4, 8, 16})) begin : g_config_error
     $error("cal_polar_decoder: configuration out of range");
   end
 

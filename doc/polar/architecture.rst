@@ -32,7 +32,7 @@ specification of the polar decoder. This page explains how the units meet it.
      - Modules
      - Storage
    * - Intake
-     - ``cal_polar_intake``
+     - ``cal_polar_intake``, ``cal_polar_req_check``
      - Three FIFOs of two entries, two job buffers of 256 x 64 bits (one-port macros)
    * - Search and code set-up
      - ``cal_polar_search``, ``cal_polar_code_params``, ``cal_polar_setup``
@@ -47,6 +47,68 @@ specification of the polar decoder. This page explains how the units meet it.
      - ``cal_polar_output``, ``cal_polar_regs``
      - Two response entries, nine counters
 
+Configuration
+-------------
+
+The build is set by one record, the parameter ``Cfg`` of ``cal_polar_decoder`` (type
+``cal_polar_pkg::cal_polar_cfg_t``, default ``PolarCfg``). The top hands ``Cfg`` to every unit
+whose sizes or widths depend on it, and every such unit takes its own widths from it. Package
+constants such as ``NumPaths`` or ``SizeIdxW`` describe the shipped build only, for the
+testbenches and the model, and no unit reads them.
+
+The records that cross between units have widths that follow the configuration, so they are
+built where the configuration is known, by two macros of ``cal_polar_typedef.svh``.
+``CAL_POLAR_TYPEDEF_PORTS(cfg)`` declares ``req_t`` and ``rsp_t``, and
+``CAL_POLAR_TYPEDEF_INTERNAL(cfg, log_max_n)`` declares ``decode_req_t``, ``decode_rsp_t``,
+``code_table_t`` and ``events_t``. The package declares its shipped records with the same macros
+from ``PolarCfg``, and the top declares its internal records from its own ``Cfg``. The request
+and response stay type parameters of the top, which a user builds with the first macro. Each unit
+takes the records that it uses as type parameters with the package records as defaults, so a unit
+synthesized alone is the shipped one. The core also takes the largest code length as ``LogMaxN``,
+which the top sets to 9, and the proofs set to 3 or 4.
+
+The top refuses, at elaboration, a configuration outside these values:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Shipped
+     - Legal
+     - Reason
+   * - ``ListSize``
+     - 8
+     - 2, 4 or 8
+     - Sizes at which the core is built
+   * - ``PePerPath``
+     - 16
+     - 4, 8 or 16
+     - A channel row is made of groups of four LLRs
+   * - ``Sizes``
+     - 4
+     - 1, 2 or 4
+     - A power of two, so no size index reads past its array
+   * - ``Rntis``
+     - 8
+     - 2 to 15
+     - The core's RNTI index needs a bit, and ``BUILD`` has four bits for the count
+   * - ``LlrBits``
+     - 8
+     - 8
+     - A beat carries eight LLRs of one byte
+   * - ``ChanBits``
+     - 7
+     - 2 to ``LlrBits``
+     - The clamp of rate recovery
+   * - ``IntBits``, ``MetricBits``, ``LimitBits``
+     - 8, 12, 11
+     - ``IntBits`` at most 15
+     - Field of ``BUILD``
+
+Lint and elaboration (``make lint``, ``make elab``) also check the top at list size 4 with 8
+elements per path (``lint/cal_polar_decoder_l4.sv``), which has the same ports. Only the shipped
+build is simulated and synthesized.
+
 Intake
 ------
 
@@ -60,6 +122,10 @@ FIFOs of two entries, all ``cal_fifo``, which move together:
   packet's ``tlast``.
 * The done FIFO holds the status and buffer of every request whose packet has ended. Its head, with
   the head of the request FIFO, is the job offered to the search.
+
+The request checks are a module of their own, ``cal_polar_req_check``, which gives each rule of
+the specification a flag. The intake uses it on the way in, and the search uses it again in an
+assertion that every good job it takes is well formed.
 
 A packet is classified at its first beat. An id other than the waiting request's makes it a discard,
 a matching request error makes it a skip, and otherwise the beats are written. A write packet takes
@@ -128,7 +194,8 @@ is clamped once to -63..63 and written once. Under puncturing and shortening the
 with 0 or 63 in one cycle, and each word then covers two aligned groups of four positions of the
 circular buffer, because N - E is a multiple of four. Each group maps to one aligned group of four
 code bits through the sub-block pattern, so a buffer takes at most two group writes a cycle.
-The core reads two rows of 16 LLRs a cycle from either buffer through plain multiplexers.
+The core reads two rows a cycle from either buffer through plain multiplexers. A row holds one
+LLR per processing element, 16 in the shipped build.
 
 The storage is all flops: two job slots (request and four size records), two table sets of 512
 information leaves and 164 roles of 9 bits, and two channel buffers of 512 LLRs of 7 bits. The
@@ -324,9 +391,12 @@ it is taken.
 Registers
 ---------
 
-``cal_polar_regs`` decodes the 12-bit address in the access phase and answers at once, so
-``pready`` is tied high inside the unit. Reads are a mux from the address to ``prdata``. A write
-acts at the end of its access phase. Counter writes take priority over the events of that cycle,
+``cal_polar_regs`` decodes the 12-bit address in the setup phase and registers the read value and
+the error flag at its end, so ``prdata``, ``pslverr`` and ``pready`` come from flops and no port
+reaches them through logic. The flop behind ``pready`` is set by that sample and marks the next
+cycle as the completing one. An access phase that finds it clear, because its setup phase fell in
+reset, samples in its first cycle and completes in the next. A write acts at the end of its
+completing cycle. Counter writes take priority over the events of that cycle,
 and an ``IRQ_STATUS`` set is ORed in after the clear. The events come late in the cycle (``JOBS``
 counts the request handshake itself), so a counter adds its event (``sizes_skipped`` can add up to
 4) to its low three bits only. The upper 29 bits and their increment are computed from the counter

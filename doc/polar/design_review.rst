@@ -5,6 +5,8 @@ The architecture plan of the polar decoder was reviewed before any design work b
 had no part in it, working from the requirements and the plan alone. Each row keeps a fault that
 they showed with a concrete case, its severity, the fix that is now in the design, and the test or
 run that covers it. Test names are entries of ``dv/polar/tests.list`` (bench ``polar_decoder``).
+Rows R1 and R2 were found later, when the RTL was read against the requirements, and are kept here
+in the same form.
 
 .. list-table::
    :header-rows: 1
@@ -59,3 +61,25 @@ run that covers it. Test names are entries of ``dv/polar/tests.list`` (bench ``p
        with zero signal. The SNR grid, frames per point, interpolation rule and number of
        noise-only jobs are fixed in the test plan before the first run.
      - ``make polar-sweep``, outside CI, with its settings in the test plan
+   * - R1
+     - The top's ``Cfg`` parameter drove nothing, and every unit read ``PolarCfg`` through package
+       constants. A top built with list size 4 and 8 elements per path would still hold eight paths
+       of 16 elements, and its ``BUILD`` register would still read 8 and 16. The core could not
+       be built at N = 8 or 16 for the proofs either.
+     - medium
+     - Every unit takes ``Cfg`` and the records that it uses as parameters, and the largest code
+       length of the core is a parameter too. The top builds its internal records from its own
+       ``Cfg`` with the macros of ``cal_polar_typedef.svh``, and refuses a configuration outside
+       the limits of the architecture.
+     - ``make lint`` and ``make elab`` of the top at list size 4 with 8 elements per path
+       (``polar_decoder_l4``), and the proofs of ``make formal``, which build the core at small
+       sizes
+   * - R2
+     - ``prdata`` was a mux from ``paddr``, a path from port to port through the whole register
+       decode, with the input and output delays of both ports on it. It was the decoder's worst
+       path at synthesis (+174 ps).
+     - medium
+     - The registers sample the addressed register at the end of the setup phase, and ``prdata``,
+       ``pslverr`` and ``pready`` leave from flops. A transfer still takes two cycles.
+     - ``polar_regs`` cases of back-to-back reads and writes and of a read in the first cycle after
+       reset, and the worst path of the synthesis notes

@@ -17,31 +17,38 @@ bit follows from the rules below.
 Build
 -----
 
-One build ships, set by the configuration constant ``cal_polar_pkg::PolarCfg``.
+The build is set by the parameter ``Cfg`` of ``cal_polar_decoder``, a
+``cal_polar_pkg::cal_polar_cfg_t``. One build ships, with the default ``cal_polar_pkg::PolarCfg``,
+and this page describes it. The ``BUILD`` register reads the configuration back.
 
 .. list-table::
    :header-rows: 1
 
    * - Value
      - Setting
-   * - List size *L*
+   * - List size *L* (``ListSize``)
      - 8 paths
-   * - Processing elements per path
+   * - Processing elements per path (``PePerPath``)
      - 16
-   * - DCI sizes per request
+   * - DCI sizes per request (``Sizes``)
      - 1 to 4
-   * - RNTIs per request
+   * - RNTIs per request (``Rntis``)
      - 8
-   * - LLR width at the port
+   * - LLR width at the port (``LlrBits``)
      - 8 bits, two's complement
-   * - Channel LLR width
+   * - Channel LLR width (``ChanBits``)
      - 7 bits, range -63 to 63
-   * - Internal LLR width
+   * - Internal LLR width (``IntBits``)
      - 8 bits, range -127 to 127
-   * - Path metric width
+   * - Path metric width (``MetricBits``)
      - 12 bits, range 0 to 4,095
-   * - Metric limit width
+   * - Metric limit width (``LimitBits``)
      - 11 bits, range 0 to 2,047 (0 turns the limit off)
+
+Another configuration keeps the port names. Its ``req_t`` and ``rsp_t`` take their widths from
+it through the macro ``CAL_POLAR_TYPEDEF_PORTS`` of ``rtl/polar/cal_polar_typedef.svh``, and the
+top refuses at elaboration a configuration that the design does not support. The legal values are
+listed in the Configuration section of the polar decoder architecture.
 
 Ports
 -----

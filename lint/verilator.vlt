@@ -16,7 +16,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cal_regs_pkg.sv" -match "*'addr'*"
 // The core's execute stage keeps the whole row record of its schedule, and the core leaves the RNTI masks to the paths unit
 lint_off -rule UNUSEDSIGNAL -file "*rtl/polar/core/cal_polar_core.sv" -match "*'exec_op'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/polar/core/cal_polar_core.sv" -match "*'rnti_left'*"
-// The core takes its sizes from its configuration parameter, and the package keeps the shipped ones for the testbenches
-lint_off -rule UNUSEDPARAM -file "*rtl/polar/cal_polar_pkg.sv" -match "*'NumPe'*"
-lint_off -rule UNUSEDPARAM -file "*rtl/polar/cal_polar_pkg.sv" -match "*'IntW'*"
-lint_off -rule UNUSEDPARAM -file "*rtl/polar/cal_polar_pkg.sv" -match "*'PathW'*"

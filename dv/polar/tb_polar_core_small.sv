@@ -192,12 +192,14 @@ module tb_polar_core_small_run #(
 
   int unsigned serial;
   bit          set;
-  int unsigned ends   [3];
+  int unsigned ends    [3];
+  int unsigned longest;
 
   // One decode: table set and channel buffer alternate, the outcome is taken under backpressure
   task automatic decode(ref_code_t code, int chan[512], bit [RntiW-1:0] rnti[8], bit [7:0] mask,
                         int unsigned limit, output decode_rsp_t seen);
     int unsigned cycles = 0;
+    bit valid_seen = 1'b0;
     tables[set] = code_table(code);
     for (int unsigned i = 0; i < MaxN; i++) chan_mem[set][i] = ChanBits'(chan[i]);
     dec_req = '0;
@@ -220,6 +222,10 @@ module tb_polar_core_small_run #(
     while (1) begin
       out_ready = $urandom_range(3, 0) != 0;
       @(posedge clk);
+      if (out_valid && !valid_seen) begin
+        valid_seen = 1'b1;
+        if (cycles + 1 > longest) longest = cycles + 1;
+      end
       if (out_valid && out_ready) break;
       @(negedge clk);
       if (++cycles > StallLimit) begin
@@ -332,8 +338,9 @@ module tb_polar_core_small_run #(
     @(posedge rst_n);
     @(negedge clk);
     for (int unsigned round = 0; round < Decodes; round++) run_one(round);
-    $display("N %0d L %0d, %0d elements a path: %0d found, %0d CRC stops, %0d metric stops", MaxN,
-             ListSize, PePerPath, ends[0], ends[1], ends[2]);
+    $display(
+        "N %0d L %0d, %0d elements a path: %0d found, %0d CRC stops, %0d metric stops, longest decode %0d cycles",
+        MaxN, ListSize, PePerPath, ends[0], ends[1], ends[2], longest);
     done = 1'b1;
   end
 

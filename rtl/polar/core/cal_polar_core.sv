@@ -545,6 +545,17 @@ module cal_polar_core #(
   end
 
 `ifndef SYNTHESIS
+  // Sizes: lists and rows of a power of two from 2, and at least two channel rows
+  if (NumPaths < 2 || (NumPaths & (NumPaths - 1)) != 0 || NumPe < 2 || (NumPe & (NumPe - 1)) != 0
+      || LogMaxN <= PeLog) begin : g_size_check
+    $error(
+        "cal_polar_core: unsupported sizes, L %0d, %0d elements a path, N %0d",
+        NumPaths,
+        NumPe,
+        1 << LogMaxN
+    );
+  end
+
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
       out_rsp
@@ -578,6 +589,21 @@ module cal_polar_core #(
                        load[p][e] |-> live_now[p] && ElemW'(e) < issue_op.count);
     end
   end
+
+  // Stops, and a live metric at full scale
+  logic [NumPaths-1:0] full_scale;
+
+  for (genvar p = 0; p < NumPaths; p++) begin : g_full_scale
+    assign full_scale[p] = live[p] && metric[p] == '1;
+  end
+
+  cov_crc_stop: cover property (@(posedge clk) disable iff (!rst_n) flush && crc_fail);
+  cov_metric_stop_run: cover property (@(posedge clk) disable iff (!rst_n)
+                                       flush && !crc_fail && info_k < InfoIdxW'(info_count));
+  cov_metric_stop_winner: cover property (@(posedge clk) disable iff (!rst_n)
+                                          state == StateWinner && win_valid && win_above);
+  cov_metric_saturated: cover property (@(posedge clk) disable iff (!rst_n)
+                                        state == StateRun && full_scale != '0);
 `endif
 
 endmodule

@@ -338,6 +338,24 @@ module cal_polar_select #(
                        {out_parent[s], out_bit[s]} > {out_parent[s-1], out_bit[s-1]});
     end
   end
+
+  // Tie at the cut. No kept metric is above a dropped one, so a kept and a dropped candidate of
+  // equal metric mean that the L-th and the (L+1)-th are equal.
+  logic tie_at_cut;
+
+  always_comb begin
+    tie_at_cut = 1'b0;
+    for (int i = 0; i < NumCand; i++) begin
+      for (int j = 0; j < NumCand; j++) begin
+        if (keep[i] && stage_live[j/2] && !keep[j] && stage_metric[i] == stage_metric[j]) begin
+          tie_at_cut = 1'b1;
+        end
+      end
+    end
+  end
+
+  cov_select_tie_last: cover property (@(posedge clk) disable iff (!rst_n)
+                                       stage_valid && tie_at_cut);
 `endif
 
 endmodule

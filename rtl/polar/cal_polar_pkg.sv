@@ -28,7 +28,7 @@ package cal_polar_pkg;
       LimitBits: 11
   };
 
-  // Sizes of the shipped build, named for the records below
+  // Sizes of the shipped build, for the testbenches and the model. The units take theirs from Cfg.
   localparam int unsigned NumPaths = PolarCfg.ListSize;
   localparam int unsigned NumPe = PolarCfg.PePerPath;
   localparam int unsigned MaxSizes = PolarCfg.Sizes;

@@ -637,7 +637,7 @@ module cal_polar_search #(
   end
 
   assign idle = !slot[0].occupied && !slot[1].occupied && !params_busy && !core_busy
-      && walk_state == WalkIdle && !rate_busy && !setup_start && !setup_busy && !fill_valid && !ev_decode
+      && walk_state == WalkIdle && !rate_busy && !setup_busy && !fill_valid && !ev_decode
       && !ev_found && !ev_crc_stop && !ev_metric_stop && ev_sizes_skipped == '0;
 
 `ifndef SYNTHESIS
@@ -708,6 +708,9 @@ module cal_polar_search #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    dispatch |-> dec_req.table_set == walk_set && dec_req.chan_buffer == walk_chan);
   assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> !setup_busy && !setup_start);
+
+  // A set-up start finds the walker preparing, so idle needs no term of its own for it
+  assert property (@(posedge clk) disable iff (!rst_n) setup_start |-> walk_state == WalkPrepare);
 
   // Code parameters arrive only for a pass in flight, one per issue and in issue order
   logic [SizeCountW-1:0] params_received;

@@ -582,6 +582,15 @@ module cal_polar_core #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    accept |-> 32'(dec_req.log_n) > PeLog && 32'(dec_req.log_n) <= LogMaxN);
 
+  // Leaf values hold outside the cycle after a leaf row. Case equality keeps flops that were
+  // never loaded from failing the check.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(exec_valid && exec_op.leaf) |=> leaf_llr === $past(
+      leaf_llr
+  ) && leaf_index === $past(
+      leaf_index
+  ));
+
   // Operand isolation: elements of paths that are not live, and above the row's width, hold
   for (genvar p = 0; p < NumPaths; p++) begin : g_load_check
     for (genvar e = 0; e < NumPe; e++) begin : g_element

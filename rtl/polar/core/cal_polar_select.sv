@@ -339,6 +339,19 @@ module cal_polar_select #(
     end
   end
 
+  // Slots outside a step's new list hold, as do all slots between steps. Case equality keeps
+  // flops that were never loaded from failing the check.
+  for (genvar s = 0; s < NumPaths; s++) begin : g_hold_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(stage_valid && live_next[s]) |=> out_parent[s] === $past(
+        out_parent[s]
+    ) && out_bit[s] === $past(
+        out_bit[s]
+    ) && out_metric[s] === $past(
+        out_metric[s]
+    ));
+  end
+
   // Tie at the cut. No kept metric is above a dropped one, so a kept and a dropped candidate of
   // equal metric mean that the L-th and the (L+1)-th are equal.
   logic tie_at_cut;

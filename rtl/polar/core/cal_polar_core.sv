@@ -547,12 +547,25 @@ module cal_polar_core #(
 `ifndef SYNTHESIS
   // Sizes: lists and rows of a power of two from 2, and at least two channel rows
   if (NumPaths < 2 || (NumPaths & (NumPaths - 1)) != 0 || NumPe < 2 || (NumPe & (NumPe - 1)) != 0
-      || LogMaxN <= PeLog) begin : g_size_check
+      || LogMaxN <= PeLog || NumRntis < 2) begin : g_size_check
     $error(
-        "cal_polar_core: unsupported sizes, L %0d, %0d elements a path, N %0d",
+        "cal_polar_core: unsupported sizes, L %0d, %0d elements a path, N %0d, %0d RNTIs",
         NumPaths,
         NumPe,
-        1 << LogMaxN
+        1 << LogMaxN,
+        NumRntis
+    );
+  end
+
+  // Widths: a channel LLR never reaches the most negative internal value, a row's penalty and an
+  // LLR magnitude fit the metric, and the metric's largest value is above every limit
+  if (ChanW >= IntW || IntW - 1 + PeLog > MetricW || LimitW >= MetricW) begin : g_width_check
+    $error(
+        "cal_polar_core: unsupported widths, channel %0d, internal %0d, metric %0d, limit %0d",
+        ChanW,
+        IntW,
+        MetricW,
+        LimitW
     );
   end
 

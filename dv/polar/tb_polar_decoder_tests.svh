@@ -1110,27 +1110,23 @@ task automatic test_test_mode();
   check(closed == 0, $sformatf("a clock enable low in %0d test-mode cycles", closed));
 endtask
 
-// The clean codewords of an independent implementation of the chain, each sent at full amplitude
-// under a random RNTI slot among random others. The response must be the model's and carry the
-// file's payload and that slot. +CASES= names another file.
-task automatic test_clean_set();
-  string cases = "dv/polar/tests/cases/clean_codewords.txt";
+// The clean codewords of two independent implementations of the chain, each sent at full
+// amplitude under a random RNTI slot among random others. The response must be the model's and
+// carry the file's payload and that slot. +CASES= names one other file instead.
+task automatic send_clean_file(string cases, ref int unsigned sent);
   string header;
   int file;
   int count;
-  int unsigned sent;
+  int unsigned lines;
   int unsigned al_log2;
   int unsigned a;
   bit [RntiW-1:0] rnti_value;
   bit [MaxA-1:0] payload;
   bit [LlrsPerE*16-1:0] coded;
-  void'($value$plusargs("CASES=%s", cases));
-  start_test(2000000);
   file = $fopen(cases, "r");
   check(file != 0, $sformatf("cannot read %s", cases));
   if (file == 0) return;
   void'($fgets(header, file));
-  u_rsp.ready_percent = 80;
   while (!$feof(
       file
   )) begin
@@ -1138,7 +1134,7 @@ task automatic test_clean_set();
     int unsigned slot = $urandom % NumRntis;
     count = $fscanf(file, "%d %d %h %h %h\n", al_log2, a, rnti_value, payload, coded);
     if (count <= 0) break;
-    check(count == 5, $sformatf("line %0d of %s has %0d fields", sent + 2, cases, count));
+    check(count == 5, $sformatf("line %0d of %s has %0d fields", lines + 2, cases, count));
     if (count != 5) break;
     job = new();
     job.req = base_request(al_log2, a, 8'(1 << slot) | 8'($urandom));
@@ -1154,10 +1150,26 @@ task automatic test_clean_set();
         $sformatf("model does not decode the independent codeword of AL %0d, A %0d", 1 << al_log2, a
         ));
     send(job);
-    sent++;
+    lines++;
     while (u_sb.expected.size() > 6) @(posedge clk);
   end
   $fclose(file);
+  note($sformatf("clean_set: %0d codewords of %s sent", lines, cases));
+  check(lines > 0, $sformatf("no codeword read from %s", cases));
+  sent += lines;
+endtask
+
+task automatic test_clean_set();
+  string cases;
+  int unsigned sent;
+  start_test(2000000);
+  u_rsp.ready_percent = 80;
+  if ($value$plusargs("CASES=%s", cases)) begin
+    send_clean_file(cases, sent);
+  end else begin
+    send_clean_file("dv/polar/tests/cases/clean_codewords.txt", sent);
+    send_clean_file("dv/polar/tests/cases/sionna_codewords.txt", sent);
+  end
   wait_idle();
   check_counters();
   note($sformatf("clean_set: %0d independent codewords sent", sent));

@@ -16,6 +16,7 @@ module tb_polar_model;
   int setup_file;
 
   localparam string CleanFile = "dv/polar/tests/cases/clean_codewords.txt";
+  localparam string SionnaFile = "dv/polar/tests/cases/sionna_codewords.txt";
   localparam string TablesFile = "dv/polar/tests/cases/standard_tables.txt";
   localparam string SetupFile = "build/model/cases_for_setup.txt";
 
@@ -154,7 +155,7 @@ module tb_polar_model;
   endtask
 
   // (a) encoder against the independent codewords, (b) decode of each of them
-  task automatic test_clean(bit decode);
+  task automatic test_clean(bit decode, string cases = CleanFile);
     int fd;
     int count;
     int al_log2;
@@ -171,13 +172,13 @@ module tb_polar_model;
     ref_outcome_t outcome;
     int lines;
     int mismatches;
-    fd = $fopen(CleanFile, "r");
+    fd = $fopen(cases, "r");
     if (fd == 0) begin
-      check(1'b0, {"cannot open ", CleanFile});
+      check(1'b0, {"cannot open ", cases});
       return;
     end
     void'($fgets(header, fd));
-    check(header.len() > 0 && header[0] == "#", "clean codeword file has no header line");
+    check(header.len() > 0 && header[0] == "#", {cases, " has no header line"});
     lines = 0;
     while (!$feof(
         fd
@@ -233,8 +234,8 @@ module tb_polar_model;
       end
     end
     $fclose(fd);
-    $display("%0d clean codewords read", lines);
-    check(lines > 0, "no clean codeword read");
+    $display("%0d clean codewords read from %s", lines, cases);
+    check(lines > 0, {"no clean codeword read from ", cases});
   endtask
 
   // Job wrapper: request and LLR errors, skipped sizes, search order and the metric limit
@@ -612,6 +613,7 @@ module tb_polar_model;
       "encoder_vs_clean": begin
         test_tables();
         test_clean(1'b0);
+        test_clean(1'b0, SionnaFile);
       end
       "decode_clean": test_clean(1'b1);
       "job_rules": test_job_rules();

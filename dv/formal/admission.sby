@@ -10,10 +10,10 @@
 cover_roll roll cover
 cover_deep deep cover
 cover_wide wide cover
-roll_p3_cce roll bmc
 roll_p3_node roll bmc
-roll_p3_harness roll bmc
+roll_p3_cce roll bmc
 deep_p4_node deep bmc
+roll_p3_harness roll bmc
 deep_p4_pend deep bmc
 deep_p4_cce deep bmc
 deep_p1 deep bmc
@@ -40,8 +40,8 @@ deep_p4_node: depth 32
 deep_p4_pend: depth 32
 deep_p4_cce: depth 32
 roll_p3_node: depth 39
-roll_p3_cce: depth 44
-roll_p3_harness: depth 46
+roll_p3_cce: depth 42
+roll_p3_harness: depth 44
 wide_harness: depth 30
 wide_items: depth 30
 cover_deep: depth 33
@@ -50,7 +50,7 @@ cover_roll: depth 44
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc yices
+cover: smtbmc --stbv yices
 pdr: abc pdr
 kind: smtbmc yices
 

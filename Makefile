@@ -171,7 +171,8 @@ mutants:
 clean:
 	rm -rf $(BUILD_DIR)
 
-# Bounded proofs of admission and rollback, and the same properties in simulation with random
+# Bounded proofs of the planner's admission and rollback and of the polar decoder's lazy copy,
+# list, progress, order and buffer ownership, and the same properties in simulation with random
 # stimulus. Depths and sizes are in dv/formal/README.rst.
 formal:
 	+OUT=$(BUILD_DIR)/formal dv/formal/run_formal.sh

@@ -545,6 +545,30 @@ module cal_polar_core #(
   end
 
 `ifndef SYNTHESIS
+  // Sizes: lists and rows of a power of two from 2, and at least two channel rows
+  if (NumPaths < 2 || (NumPaths & (NumPaths - 1)) != 0 || NumPe < 2 || (NumPe & (NumPe - 1)) != 0
+      || LogMaxN <= PeLog || NumRntis < 2) begin : g_size_check
+    $error(
+        "cal_polar_core: unsupported sizes, L %0d, %0d elements a path, N %0d, %0d RNTIs",
+        NumPaths,
+        NumPe,
+        1 << LogMaxN,
+        NumRntis
+    );
+  end
+
+  // Widths: a channel LLR never reaches the most negative internal value, a row's penalty and an
+  // LLR magnitude fit the metric, and the metric's largest value is above every limit
+  if (ChanW >= IntW || IntW - 1 + PeLog > MetricW || LimitW >= MetricW) begin : g_width_check
+    $error(
+        "cal_polar_core: unsupported widths, channel %0d, internal %0d, metric %0d, limit %0d",
+        ChanW,
+        IntW,
+        MetricW,
+        LimitW
+    );
+  end
+
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
       out_rsp
@@ -571,6 +595,15 @@ module cal_polar_core #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    accept |-> 32'(dec_req.log_n) > PeLog && 32'(dec_req.log_n) <= LogMaxN);
 
+  // Leaf values hold outside the cycle after a leaf row. Case equality keeps flops that were
+  // never loaded from failing the check.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(exec_valid && exec_op.leaf) |=> leaf_llr === $past(
+      leaf_llr
+  ) && leaf_index === $past(
+      leaf_index
+  ));
+
   // Operand isolation: elements of paths that are not live, and above the row's width, hold
   for (genvar p = 0; p < NumPaths; p++) begin : g_load_check
     for (genvar e = 0; e < NumPe; e++) begin : g_element
@@ -578,6 +611,21 @@ module cal_polar_core #(
                        load[p][e] |-> live_now[p] && ElemW'(e) < issue_op.count);
     end
   end
+
+  // Stops, and a live metric at full scale
+  logic [NumPaths-1:0] full_scale;
+
+  for (genvar p = 0; p < NumPaths; p++) begin : g_full_scale
+    assign full_scale[p] = live[p] && metric[p] == '1;
+  end
+
+  cov_crc_stop: cover property (@(posedge clk) disable iff (!rst_n) flush && crc_fail);
+  cov_metric_stop_run: cover property (@(posedge clk) disable iff (!rst_n)
+                                       flush && !crc_fail && info_k < InfoIdxW'(info_count));
+  cov_metric_stop_winner: cover property (@(posedge clk) disable iff (!rst_n)
+                                          state == StateWinner && win_valid && win_above);
+  cov_metric_saturated: cover property (@(posedge clk) disable iff (!rst_n)
+                                        state == StateRun && full_scale != '0);
 `endif
 
 endmodule

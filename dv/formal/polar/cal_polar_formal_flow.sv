@@ -45,7 +45,7 @@ module cal_polar_formal_flow
     input logic                                     core_take,
     input logic                                     core_finish,
     input decode_rsp_t                              core_outcome,
-    input logic [cal_polar_pkg::ChanRowW-1:0]       core_row,
+    input logic [cal_polar_pkg::MaxLogN-$clog2(FlowCfg.PePerPath)-1:0] core_row,
 
     // Request or job that the proof follows, chosen as it enters
     input logic watch
@@ -104,9 +104,9 @@ module cal_polar_formal_flow
 
   // Core model
   logic                                    chan_buffer;
-  logic        [        ChanRowW-1:0]      chan_row;
-  logic        [     ChanRowLlrs-1:0][Cfg.ChanBits-1:0] chan_llr_a;
-  logic        [     ChanRowLlrs-1:0][Cfg.ChanBits-1:0] chan_llr_b;
+  logic        [MaxLogN-$clog2(Cfg.PePerPath)-1:0]  chan_row;
+  logic        [ Cfg.PePerPath-1:0][Cfg.ChanBits-1:0] chan_llr_a;
+  logic        [ Cfg.PePerPath-1:0][Cfg.ChanBits-1:0] chan_llr_b;
 
   cal_polar_intake #(
       .Cfg  (Cfg),

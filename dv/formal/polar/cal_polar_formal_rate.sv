@@ -5,7 +5,9 @@
 module cal_polar_rate #(
     parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
     localparam int unsigned ChanBits = Cfg.ChanBits,
-    localparam int unsigned BufferWidth = cal_polar_pkg::LlrsPerBeat * Cfg.LlrBits
+    localparam int unsigned BufferWidth = cal_polar_pkg::LlrsPerBeat * Cfg.LlrBits,
+    localparam int unsigned RowLlrs = Cfg.PePerPath,
+    localparam int unsigned RowW = cal_polar_pkg::MaxLogN - $clog2(Cfg.PePerPath)
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,10 +23,10 @@ module cal_polar_rate #(
     input  logic [                  BufferWidth-1:0] jb_rdata,
 
     input  logic                                                            chan_buffer,
-    input  logic [   cal_polar_pkg::ChanRowW-1:0]                           chan_row_a,
-    input  logic [   cal_polar_pkg::ChanRowW-1:0]                           chan_row_b,
-    output logic [cal_polar_pkg::ChanRowLlrs-1:0][ChanBits-1:0] chan_llr_a,
-    output logic [cal_polar_pkg::ChanRowLlrs-1:0][ChanBits-1:0] chan_llr_b,
+    input  logic [RowW-1:0] chan_row_a,
+    input  logic [RowW-1:0] chan_row_b,
+    output logic [RowLlrs-1:0][ChanBits-1:0] chan_llr_a,
+    output logic [RowLlrs-1:0][ChanBits-1:0] chan_llr_b,
 
     output logic idle
 );

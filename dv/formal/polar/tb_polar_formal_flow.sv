@@ -26,7 +26,7 @@ module tb_polar_formal_flow;
   logic        core_take;
   logic        core_finish;
   decode_rsp_t core_outcome;
-  logic [cal_polar_pkg::ChanRowW-1:0] core_row;
+  logic [cal_polar_pkg::MaxLogN-$clog2(FlowCfg.PePerPath)-1:0] core_row;
   logic        watch;
 
   always #1 clk = !clk;
@@ -184,7 +184,7 @@ module tb_polar_formal_flow;
     core_outcome.rnti_index = 1'($urandom_range(1));
     core_outcome.metric = 11'($urandom());
     core_outcome.payload = {5{$urandom()}};
-    core_row = cal_polar_pkg::ChanRowW'($urandom());
+    core_row = $bits(core_row)'($urandom());
     rsp_ready = chance(chance(10) ? 10 : 70);
     watch = chance(20);
   end

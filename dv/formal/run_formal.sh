@@ -6,7 +6,7 @@ cd "$(dirname "$0")"
 jobs=${JOBS:-$(nproc)}
 seeds=${FORMAL_SEEDS:-8}
 cycles=${FORMAL_CYCLES:-50000}
-polar_seeds=${FORMAL_POLAR_SEEDS:-2}
+polar_seeds=${FORMAL_POLAR_SEEDS:-3}
 polar_cycles=${FORMAL_POLAR_CYCLES:-20000}
 sby_files="admission.sby polar/polar_core.sby polar/polar_flow.sby"
 

@@ -10,15 +10,15 @@ module cal_polar_chan_buffer #(
     input logic clk,
     input logic rst_n,
 
-    input logic                            clear,
+    input logic                clear,
     input logic [ChanBits-1:0] clear_value,
 
-    input logic [1:0]                                          write,
-    input logic [1:0][   GroupW-1:0]                           write_group,
+    input logic [1:0]                              write,
+    input logic [1:0][   GroupW-1:0]               write_group,
     input logic [1:0][GroupLlrs-1:0][ChanBits-1:0] write_llr,
 
-    input  logic [RowW-1:0] row_a,
-    input  logic [RowW-1:0] row_b,
+    input logic [RowW-1:0] row_a,
+    input logic [RowW-1:0] row_b,
     output logic [RowLlrs-1:0][ChanBits-1:0] llr_a,
     output logic [RowLlrs-1:0][ChanBits-1:0] llr_b
 );

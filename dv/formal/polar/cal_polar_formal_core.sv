@@ -19,26 +19,30 @@ module cal_polar_formal_core #(
     parameter int unsigned DecodeBound = 64,
     // The proof of property 1 writes a distinct tag into every memory element, see README.rst
     parameter bit TagWrites = 1'b0,
-    localparam int unsigned ChanRowW = LogMaxN - $clog2(PePerPath) > 0 ? LogMaxN - $clog2(PePerPath) : 1
+    localparam int unsigned ChanRowW = LogMaxN - $clog2(
+        PePerPath
+    ) > 0 ? LogMaxN - $clog2(
+        PePerPath
+    ) : 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                            dec_valid,
-    input logic [cal_polar_pkg::NumTableSets-1:0]          table_load,
-    input logic [           PePerPath-1:0][ChanBits-1:0]   chan_llr_a,
-    input logic [           PePerPath-1:0][ChanBits-1:0]   chan_llr_b,
-    input logic                                            out_ready,
+    input logic                                                                 dec_valid,
+    input logic                 [cal_polar_pkg::NumTableSets-1:0]               table_load,
+    input logic                 [                  PePerPath-1:0][ChanBits-1:0] chan_llr_a,
+    input logic                 [                  PePerPath-1:0][ChanBits-1:0] chan_llr_b,
+    input logic                                                                 out_ready,
     // Descriptor and table fields, see the assumptions below
-    input logic                                            req_table_set,
-    input logic                                            req_chan_buffer,
-    input logic [               cal_polar_pkg::AW-1:0]     req_a,
-    input logic [             cal_polar_pkg::CrcW-1:0]     req_crc_start,
-    input logic [                   Rntis-1:0][15:0]       req_rnti,
-    input logic [                   Rntis-1:0]             req_rnti_mask,
-    input logic [               LimitBits-1:0]             req_metric_limit,
-    input logic [             (1<<LogMaxN)-1:0]            leaf_frozen,
-    input cal_polar_pkg::role_t [(1<<LogMaxN)-1:0]         leaf_role
+    input logic                                                                 req_table_set,
+    input logic                                                                 req_chan_buffer,
+    input logic                 [          cal_polar_pkg::AW-1:0]               req_a,
+    input logic                 [        cal_polar_pkg::CrcW-1:0]               req_crc_start,
+    input logic                 [                      Rntis-1:0][        15:0] req_rnti,
+    input logic                 [                      Rntis-1:0]               req_rnti_mask,
+    input logic                 [                  LimitBits-1:0]               req_metric_limit,
+    input logic                 [               (1<<LogMaxN)-1:0]               leaf_frozen,
+    input cal_polar_pkg::role_t [               (1<<LogMaxN)-1:0]               leaf_role
 );
 
   import cal_polar_pkg::role_t;
@@ -72,8 +76,8 @@ module cal_polar_formal_core #(
   decode_req_t                                   dec_req;
   logic                                          dec_ready;
   logic                                          chan_buffer;
-  logic        [ChanRowW-1:0]                    chan_row_a;
-  logic        [ChanRowW-1:0]                    chan_row_b;
+  logic        [                   ChanRowW-1:0] chan_row_a;
+  logic        [                   ChanRowW-1:0] chan_row_b;
   logic                                          out_valid;
   decode_rsp_t                                   out_rsp;
   logic                                          idle;
@@ -111,7 +115,8 @@ module cal_polar_formal_core #(
 
   for (genvar set = 0; set < cal_polar_pkg::NumTableSets; set++) begin : g_table
     always_ff @(posedge clk) begin
-      if (table_load[set] && !(holding && held_set == 1'(set))) begin
+      if (table_load[set] && !(holding && held_set == 1'(set))
+          && !(accept && dec_req.table_set == 1'(set))) begin
         tables[set] <= table_next;
       end
     end
@@ -160,7 +165,9 @@ module cal_polar_formal_core #(
 
   assign request_legal = req_a >= cal_polar_pkg::AW'(cal_polar_pkg::MinA)
       && req_a <= cal_polar_pkg::AW'(cal_polar_pkg::MaxA) && req_rnti_mask != '0
-      && dec_req.k != '0 && roles_legal(tables[req_table_set], req_a);
+      && dec_req.k != '0 && roles_legal(
+      tables[req_table_set], req_a
+  );
 
   cal_polar_core #(
       .Cfg         (Cfg),
@@ -193,16 +200,16 @@ module cal_polar_formal_core #(
   // Property 1: every read of a stage memory returns what the path's own lineage last wrote
   // there. A path's lineage is the path, its parent up to the decision step that created it, and
   // so on. We keep an eager copy of every path's memories, copied at each decision step.
-  logic                                          wr_valid;
-  logic [NumPaths-1:0]                           wr_path;
-  logic [cal_polar_core_pkg::stage_bits(LogMaxN)-1:0] wr_stage;
-  logic [cal_polar_core_pkg::row_bits(PePerPath, LogMaxN)-1:0] wr_row;
-  logic                                          copy_valid;
-  logic [NumPaths-1:0][PathW-1:0]                copy_parent;
-  logic [NumPaths-1:0]                           rd_path;
-  logic [cal_polar_core_pkg::stage_bits(LogMaxN)-1:0] rd_stage;
-  logic [cal_polar_core_pkg::row_bits(PePerPath, LogMaxN)-1:0] rd_row_a;
-  logic [cal_polar_core_pkg::row_bits(PePerPath, LogMaxN)-1:0] rd_row_b;
+  logic                                                                   wr_valid;
+  logic [                                        NumPaths-1:0]            wr_path;
+  logic [         cal_polar_core_pkg::stage_bits(LogMaxN)-1:0]            wr_stage;
+  logic [cal_polar_core_pkg::row_bits(PePerPath, LogMaxN)-1:0]            wr_row;
+  logic                                                                   copy_valid;
+  logic [                                        NumPaths-1:0][PathW-1:0] copy_parent;
+  logic [                                        NumPaths-1:0]            rd_path;
+  logic [         cal_polar_core_pkg::stage_bits(LogMaxN)-1:0]            rd_stage;
+  logic [cal_polar_core_pkg::row_bits(PePerPath, LogMaxN)-1:0]            rd_row_a;
+  logic [cal_polar_core_pkg::row_bits(PePerPath, LogMaxN)-1:0]            rd_row_b;
 
   assign wr_valid    = u_core.u_llr_mem.wr_valid;
   assign wr_path     = u_core.u_llr_mem.wr_path;
@@ -215,13 +222,13 @@ module cal_polar_formal_core #(
   assign rd_row_a    = u_core.u_llr_mem.rd_row_a;
   assign rd_row_b    = u_core.u_llr_mem.rd_row_b;
 
-  row_t [NumPaths-1:0][NumStages-1:0][MaxRows-1:0] copy_data;
-  logic [NumPaths-1:0][NumStages-1:0][MaxRows-1:0] copy_written;
+  row_t [NumPaths-1:0][NumStages-1:0][MaxRows-1:0]            copy_data;
+  logic [NumPaths-1:0][NumStages-1:0][MaxRows-1:0]            copy_written;
   logic [NumPaths-1:0][NumStages-1:0][MaxRows-1:0][PathW-1:0] copy_writer;
-  logic [NumPaths-1:0]                             read_good;
-  logic [NumPaths-1:0]                             read_shared;
+  logic [NumPaths-1:0]                                        read_good;
+  logic [NumPaths-1:0]                                        read_shared;
 
-  // Rows of stage s, and the row a write or read lands on
+  // Rows of a stage memory
   function automatic int unsigned stage_rows(int unsigned stage);
     return ((1 << stage) > PePerPath) ? (1 << stage) / PePerPath : 1;
   endfunction
@@ -242,8 +249,8 @@ module cal_polar_formal_core #(
       if (wr_valid) begin
         for (int path = 0; path < NumPaths; path++) begin
           if (wr_path[path]) begin
-            copy_written[path][wr_stage][stage_rows(wr_stage) > 1 ? wr_row : 0] <= 1'b1;
-            copy_writer[path][wr_stage][stage_rows(wr_stage) > 1 ? wr_row : 0]  <= PathW'(path);
+            copy_written[path][wr_stage][stage_rows(wr_stage)>1?wr_row : 0] <= 1'b1;
+            copy_writer[path][wr_stage][stage_rows(wr_stage)>1?wr_row : 0]  <= PathW'(path);
           end
         end
       end
@@ -259,8 +266,8 @@ module cal_polar_formal_core #(
     if (wr_valid) begin
       for (int path = 0; path < NumPaths; path++) begin
         if (wr_path[path]) begin
-          copy_data[path][wr_stage][stage_rows(wr_stage) > 1 ? wr_row : 0]
-              <= u_core.u_llr_mem.wr_data[path];
+          copy_data[path][wr_stage][stage_rows(wr_stage)>1?wr_row : 0] <=
+              u_core.u_llr_mem.wr_data[path];
         end
       end
     end
@@ -306,8 +313,8 @@ module cal_polar_formal_core #(
         end
       end
 
-      read_good[path] = !rd_path[path]
-          || ((skip_a || (known_a && u_core.u_llr_mem.rd_a[path] == expect_a))
+      read_good[path] = !rd_path[path] || (rd_stage >= 1 && 32'(rd_stage) < NumStages
+          && (skip_a || (known_a && u_core.u_llr_mem.rd_a[path] == expect_a))
           && (skip_b || (known_b && u_core.u_llr_mem.rd_b[path] == expect_b)));
       read_shared[path] = rd_path[path] && !skip_a && known_a
           && copy_writer[source][rd_stage][row_a] != PathW'(path);
@@ -333,8 +340,8 @@ module cal_polar_formal_core #(
 
   logic [NumPaths-1:0]            lineage_failed;
   logic [NumPaths-1:0][Rntis-1:0] lineage_mask;
-  logic [Rntis-1:0]               start_mask;
-  logic [PathW:0]                 list_limit;
+  logic [   Rntis-1:0]            start_mask;
+  logic [     PathW:0]            list_limit;
   logic                           steps_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -344,11 +351,11 @@ module cal_polar_formal_core #(
       start_mask     <= '0;
       list_limit     <= '0;
     end else if (accept) begin
-      lineage_failed <= '0;
-      lineage_mask   <= '0;
+      lineage_failed  <= '0;
+      lineage_mask    <= '0;
       lineage_mask[0] <= dec_req.rnti_mask;
-      start_mask     <= dec_req.rnti_mask;
-      list_limit     <= (PathW + 1)'(1);
+      start_mask      <= dec_req.rnti_mask;
+      list_limit      <= (PathW + 1)'(1);
     end else if (update) begin
       for (int path = 0; path < NumPaths; path++) begin
         lineage_failed[path] <= lineage_failed[upd_parent[path]] || !pass[upd_parent[path]];
@@ -483,7 +490,7 @@ module cal_polar_formal_core #(
 
   always_comb begin
     failed_now = '0;
-    mask_lost = 1'b0;
+    mask_lost  = 1'b0;
     for (int path = 0; path < NumPaths; path++) begin
       failed_now[path] = live[path] && !pass[path];
       mask_lost |= live[path] && mask[path] != start_mask && mask[path] != '0;

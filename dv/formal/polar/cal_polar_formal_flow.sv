@@ -42,10 +42,10 @@ module cal_polar_formal_flow
     output rsp_t rsp,
 
     // Choices of the core model
-    input logic                                     core_take,
-    input logic                                     core_finish,
-    input decode_rsp_t                              core_outcome,
-    input logic [cal_polar_pkg::MaxLogN-$clog2(FlowCfg.PePerPath)-1:0] core_row,
+    input logic                                                               core_take,
+    input logic                                                               core_finish,
+    input decode_rsp_t                                                        core_outcome,
+    input logic        [cal_polar_pkg::MaxLogN-$clog2(FlowCfg.PePerPath)-1:0] core_row,
 
     // Request or job that the proof follows, chosen as it enters
     input logic watch
@@ -57,56 +57,56 @@ module cal_polar_formal_flow
   localparam int unsigned BufferWidth = LlrsPerBeat * Cfg.LlrBits;
 
   // Intake to search
-  logic                                    job_valid;
-  logic                                    job_ready;
-  req_t                                    job_req;
-  status_e                                 job_status;
-  logic                                    job_buffer;
-  logic                                    release_valid;
-  logic                                    release_buffer;
-  logic                                    jb_read;
-  logic                                    jb_buffer;
-  logic        [           BeatW-1:0]      jb_addr;
-  logic        [     BufferWidth-1:0]      jb_rdata;
-  logic                                    intake_idle;
-  logic                                    unused_intake_events;
-  logic                                    ev_job;
-  logic                                    ev_req_error;
-  logic                                    ev_llr_error;
-  logic                                    ev_id_discard;
+  logic                                                              job_valid;
+  logic                                                              job_ready;
+  req_t                                                              job_req;
+  status_e                                                           job_status;
+  logic                                                              job_buffer;
+  logic                                                              release_valid;
+  logic                                                              release_buffer;
+  logic                                                              jb_read;
+  logic                                                              jb_buffer;
+  logic        [                        BeatW-1:0]                   jb_addr;
+  logic        [                  BufferWidth-1:0]                   jb_rdata;
+  logic                                                              intake_idle;
+  logic                                                              unused_intake_events;
+  logic                                                              ev_job;
+  logic                                                              ev_req_error;
+  logic                                                              ev_llr_error;
+  logic                                                              ev_id_discard;
 
   // Search to rate recovery, core and output
-  logic                                    rate_valid;
-  logic                                    rate_ready;
-  rate_req_t                               rate_req;
-  logic                                    rate_done;
-  logic                                    rate_idle;
-  logic                                    dec_valid;
-  logic                                    dec_ready;
-  decode_req_t                             dec_req;
-  code_table_t [    NumTableSets-1:0]      tables;
-  logic                                    out_valid;
-  logic                                    out_ready;
-  decode_rsp_t                             out_rsp;
-  logic                                    alloc_valid;
-  logic                                    alloc_ready;
-  logic                                    alloc_entry;
-  logic                                    fill_valid;
-  logic                                    fill_entry;
-  rsp_t                                    fill_rsp;
-  logic                                    search_idle;
-  logic                                    output_idle;
-  logic                                    ev_decode;
-  logic                                    ev_found;
-  logic                                    ev_crc_stop;
-  logic                                    ev_metric_stop;
-  logic        [`CAL_POLAR_INDEX_W(Cfg.Sizes):0] ev_sizes_skipped;
+  logic                                                              rate_valid;
+  logic                                                              rate_ready;
+  rate_req_t                                                         rate_req;
+  logic                                                              rate_done;
+  logic                                                              rate_idle;
+  logic                                                              dec_valid;
+  logic                                                              dec_ready;
+  decode_req_t                                                       dec_req;
+  code_table_t [                 NumTableSets-1:0]                   tables;
+  logic                                                              out_valid;
+  logic                                                              out_ready;
+  decode_rsp_t                                                       out_rsp;
+  logic                                                              alloc_valid;
+  logic                                                              alloc_ready;
+  logic                                                              alloc_entry;
+  logic                                                              fill_valid;
+  logic                                                              fill_entry;
+  rsp_t                                                              fill_rsp;
+  logic                                                              search_idle;
+  logic                                                              output_idle;
+  logic                                                              ev_decode;
+  logic                                                              ev_found;
+  logic                                                              ev_crc_stop;
+  logic                                                              ev_metric_stop;
+  logic        [  `CAL_POLAR_INDEX_W(Cfg.Sizes):0]                   ev_sizes_skipped;
 
   // Core model
-  logic                                    chan_buffer;
-  logic        [MaxLogN-$clog2(Cfg.PePerPath)-1:0]  chan_row;
-  logic        [ Cfg.PePerPath-1:0][Cfg.ChanBits-1:0] chan_llr_a;
-  logic        [ Cfg.PePerPath-1:0][Cfg.ChanBits-1:0] chan_llr_b;
+  logic                                                              chan_buffer;
+  logic        [MaxLogN-$clog2(Cfg.PePerPath)-1:0]                   chan_row;
+  logic        [                Cfg.PePerPath-1:0][Cfg.ChanBits-1:0] chan_llr_a;
+  logic        [                Cfg.PePerPath-1:0][Cfg.ChanBits-1:0] chan_llr_b;
 
   cal_polar_intake #(
       .Cfg  (Cfg),
@@ -275,8 +275,7 @@ module cal_polar_formal_flow
   // The outcome is one of the three ends, with an RNTI index that the build has
   logic outcome_legal;
 
-  assign outcome_legal = core_outcome.end_kind != 2'd3
-      && 32'(core_outcome.rnti_index) < Cfg.Rntis;
+  assign outcome_legal = core_outcome.end_kind != 2'd3 && 32'(core_outcome.rnti_index) < Cfg.Rntis;
 
   // Property 3: every response is owed and carries the id of the oldest request without one.
   // The intake also hands the jobs over in request order.
@@ -291,8 +290,8 @@ module cal_polar_formal_flow
   logic job_room;
 
   assign req_accept = req_valid && req_ready;
-  assign job_take = job_valid && job_ready;
-  assign rsp_send = rsp_valid && rsp_ready;
+  assign job_take   = job_valid && job_ready;
+  assign rsp_send   = rsp_valid && rsp_ready;
 
   cal_polar_formal_order #(
       .CountW(OrderCountW)
@@ -490,10 +489,14 @@ module cal_polar_formal_flow
   // The contents seen by the core, which the proofs take from the set-up's and buffers' ports
   p4_table_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      core_holds && !(out_valid && out_ready) |=> !core_holds || $stable(tables[core_set]));
+      core_holds && !(out_valid && out_ready) |=> !core_holds || $stable(
+      tables[core_set]
+  ));
   p4_chan_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      core_holds && !(out_valid && out_ready) |=> !core_holds || $stable(chan_llr_a));
+      core_holds && !(out_valid && out_ready) |=> !core_holds || $stable(
+      chan_llr_a
+  ));
 `endif
 
   // Events the proofs must reach

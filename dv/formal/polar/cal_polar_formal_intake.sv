@@ -8,8 +8,8 @@ module cal_polar_intake #(
     parameter type req_t = cal_polar_pkg::req_t,
     localparam int unsigned BufferWidth = cal_polar_pkg::LlrsPerBeat * Cfg.LlrBits
 ) (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
     input  logic        req_valid,
     output logic        req_ready,
@@ -30,10 +30,10 @@ module cal_polar_intake #(
     input logic release_valid,
     input logic release_buffer,
 
-    input  logic                                     jb_read,
-    input  logic                                     jb_buffer,
-    input  logic [         cal_polar_pkg::BeatW-1:0] jb_addr,
-    output logic [                  BufferWidth-1:0] jb_rdata,
+    input  logic                            jb_read,
+    input  logic                            jb_buffer,
+    input  logic [cal_polar_pkg::BeatW-1:0] jb_addr,
+    output logic [         BufferWidth-1:0] jb_rdata,
 
     output logic ev_job,
     output logic ev_req_error,
@@ -45,14 +45,14 @@ module cal_polar_intake #(
   import cal_polar_pkg::*;
 
   // Free choices
-  logic    offer;
-  req_t    offer_req;
-  status_e offer_status;
-  logic    offer_buffer;
+  logic                        offer;
+  req_t                        offer_req;
+  status_e                     offer_status;
+  logic                        offer_buffer;
 
-  logic [NumJobBuffers-1:0] taken;
-  logic                     good;
-  logic                     offer_error;
+  logic    [NumJobBuffers-1:0] taken;
+  logic                        good;
+  logic                        offer_error;
 
   cal_polar_req_check #(
       .Cfg(Cfg)
@@ -63,7 +63,7 @@ module cal_polar_intake #(
       .rnti_mask(offer_req.rnti_mask),
       .error    (offer_error)
   );
-  logic                     unused;
+  logic unused;
 
   assign req_ready = 1'b0;
   assign llr_tready = 1'b0;

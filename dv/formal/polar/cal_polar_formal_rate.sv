@@ -17,14 +17,14 @@ module cal_polar_rate #(
     input  cal_polar_pkg::rate_req_t rate_req,
     output logic                     rate_done,
 
-    output logic                                     jb_read,
-    output logic                                     jb_buffer,
-    output logic [         cal_polar_pkg::BeatW-1:0] jb_addr,
-    input  logic [                  BufferWidth-1:0] jb_rdata,
+    output logic                            jb_read,
+    output logic                            jb_buffer,
+    output logic [cal_polar_pkg::BeatW-1:0] jb_addr,
+    input  logic [         BufferWidth-1:0] jb_rdata,
 
-    input  logic                                                            chan_buffer,
-    input  logic [RowW-1:0] chan_row_a,
-    input  logic [RowW-1:0] chan_row_b,
+    input  logic                             chan_buffer,
+    input  logic [   RowW-1:0]               chan_row_a,
+    input  logic [   RowW-1:0]               chan_row_b,
     output logic [RowLlrs-1:0][ChanBits-1:0] chan_llr_a,
     output logic [RowLlrs-1:0][ChanBits-1:0] chan_llr_b,
 

@@ -19,27 +19,29 @@ module tb_polar_formal_core;
   localparam int unsigned Rntis = 2;
   localparam int unsigned N = 1 << LogMaxN;
 
-  int unsigned cycles = 20000;
-  // Every leaf an information bit and no early stop, for the longest decode
-  bit all_information = 1'b0;
+  int unsigned                                 cycles = 20000;
+  // Every leaf an information bit and no early stop, for the longest decode, in every table or
+  // in the one drawn last
+  bit                                          all_information = 1'b0;
+  bit                                          full_table = 1'b0;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic                                        clk = 1'b0;
+  logic                                        rst_n = 1'b0;
 
-  logic                                dec_valid;
-  logic [1:0]                          table_load;
-  logic [PePerPath-1:0][4:0]           chan_llr_a;
-  logic [PePerPath-1:0][4:0]           chan_llr_b;
-  logic                                out_ready;
-  logic                                req_table_set;
-  logic                                req_chan_buffer;
-  logic [cal_polar_pkg::AW-1:0]        req_a;
-  logic [cal_polar_pkg::CrcW-1:0]      req_crc_start;
-  logic [Rntis-1:0][15:0]              req_rnti;
-  logic [Rntis-1:0]                    req_rnti_mask;
-  logic [6:0]                          req_metric_limit;
-  logic [N-1:0]                        leaf_frozen;
-  role_t [N-1:0]                       leaf_role;
+  logic                                        dec_valid;
+  logic        [                    1:0]       table_load;
+  logic        [          PePerPath-1:0][ 4:0] chan_llr_a;
+  logic        [          PePerPath-1:0][ 4:0] chan_llr_b;
+  logic                                        out_ready;
+  logic                                        req_table_set;
+  logic                                        req_chan_buffer;
+  logic        [  cal_polar_pkg::AW-1:0]       req_a;
+  logic        [cal_polar_pkg::CrcW-1:0]       req_crc_start;
+  logic        [              Rntis-1:0][15:0] req_rnti;
+  logic        [              Rntis-1:0]       req_rnti_mask;
+  logic        [                    6:0]       req_metric_limit;
+  logic        [                  N-1:0]       leaf_frozen;
+  role_t       [                  N-1:0]       leaf_role;
 
   always #1 clk = !clk;
 
@@ -76,14 +78,15 @@ module tb_polar_formal_core;
   task automatic draw_table();
     logic [cal_polar_pkg::AW-1:0] a;
     a = cal_polar_pkg::AW'($urandom_range(cal_polar_pkg::MaxA, cal_polar_pkg::MinA));
-    if (all_information || chance(30)) begin
+    full_table = all_information || chance(10);
+    if (full_table || chance(30)) begin
       leaf_frozen = '0;
     end else begin
       leaf_frozen = N'($urandom());
-      leaf_frozen[$urandom_range(N - 1)] = 1'b0;
+      leaf_frozen[$urandom_range(N-1)] = 1'b0;
     end
     for (int index = 0; index < N; index++) begin
-      leaf_role[index].crc = !all_information && chance(60);
+      leaf_role[index].crc = !full_table && chance(60);
       if (leaf_role[index].crc) begin
         leaf_role[index].index = cal_polar_pkg::RoleIdxW'($urandom_range(cal_polar_pkg::CrcW - 1));
       end else begin
@@ -101,17 +104,17 @@ module tb_polar_formal_core;
       if (chance(50)) begin
         draw_table();
         table_load = 2'b01 << req_table_set;
-        dec_valid = 1'b0;
+        dec_valid  = 1'b0;
       end else begin
         table_load = '0;
-        dec_valid = chance(40) && u_harness.tables[req_table_set] == u_harness.table_next;
+        dec_valid  = chance(40) && u_harness.tables[req_table_set] == u_harness.table_next;
       end
     end
     req_chan_buffer = 1'($urandom_range(1));
     req_crc_start = cal_polar_pkg::CrcW'($urandom());
     req_rnti = {$urandom(), $urandom()};
     req_rnti_mask = chance(20) ? Rntis'(1) : Rntis'($urandom_range(3, 1));
-    req_metric_limit = all_information || chance(50) ? '0 : 7'($urandom());
+    req_metric_limit = full_table || chance(50) ? '0 : 7'($urandom());
     for (int element = 0; element < PePerPath; element++) begin
       chan_llr_a[element] = 5'($urandom());
       chan_llr_b[element] = 5'($urandom());

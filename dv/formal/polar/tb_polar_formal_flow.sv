@@ -4,30 +4,30 @@
 module tb_polar_formal_flow;
   import cal_polar_formal_pkg::*;
 
-  int unsigned cycles = 20000;
+  int unsigned                                                        cycles = 20000;
   // Every response comes within this many cycles of the last one unless something hangs
-  int unsigned watchdog = 3000;
+  int unsigned                                                        watchdog = 3000;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic                                                               clk = 1'b0;
+  logic                                                               rst_n = 1'b0;
 
-  logic        req_valid;
-  logic        req_ready;
-  req_t        req;
-  logic        llr_tvalid;
-  logic        llr_tready;
-  logic [63:0] llr_tdata;
-  logic [ 7:0] llr_tkeep;
-  logic        llr_tlast;
-  logic [15:0] llr_tuser;
-  logic        rsp_valid;
-  logic        rsp_ready;
-  rsp_t        rsp;
-  logic        core_take;
-  logic        core_finish;
-  decode_rsp_t core_outcome;
-  logic [cal_polar_pkg::MaxLogN-$clog2(FlowCfg.PePerPath)-1:0] core_row;
-  logic        watch;
+  logic                                                               req_valid;
+  logic                                                               req_ready;
+  req_t                                                               req;
+  logic                                                               llr_tvalid;
+  logic                                                               llr_tready;
+  logic        [                                                63:0] llr_tdata;
+  logic        [                                                 7:0] llr_tkeep;
+  logic                                                               llr_tlast;
+  logic        [                                                15:0] llr_tuser;
+  logic                                                               rsp_valid;
+  logic                                                               rsp_ready;
+  rsp_t                                                               rsp;
+  logic                                                               core_take;
+  logic                                                               core_finish;
+  decode_rsp_t                                                        core_outcome;
+  logic        [cal_polar_pkg::MaxLogN-$clog2(FlowCfg.PePerPath)-1:0] core_row;
+  logic                                                               watch;
 
   always #1 clk = !clk;
 
@@ -64,7 +64,7 @@ module tb_polar_formal_flow;
     bit          request_error;
   } sent_t;
 
-  sent_t       waiting[$];
+  sent_t       waiting        [$];
   int unsigned next_id;
   bit          sending = 1'b1;
 
@@ -133,15 +133,17 @@ module tb_polar_formal_flow;
   // some are preceded by a stray packet of another id, which the intake discards.
   task automatic send_packet(logic [15:0] id, int unsigned beats, logic [7:0] last_keep);
     for (int beat = 0; beat < beats; beat++) begin
-      while (chance(10)) begin
+      while (chance(
+          10
+      )) begin
         llr_tvalid = 1'b0;
         @(negedge clk);
       end
       llr_tvalid = 1'b1;
-      llr_tdata = {$urandom(), $urandom()};
-      llr_tuser = id;
-      llr_tlast = beat == beats - 1;
-      llr_tkeep = llr_tlast ? last_keep : 8'hFF;
+      llr_tdata  = {$urandom(), $urandom()};
+      llr_tuser  = id;
+      llr_tlast  = beat == beats - 1;
+      llr_tkeep  = llr_tlast ? last_keep : 8'hFF;
       @(negedge clk);
       while (!llr_fire) begin
         @(negedge clk);
@@ -152,10 +154,10 @@ module tb_polar_formal_flow;
 
   initial begin
     llr_tvalid = 1'b0;
-    llr_tdata = '0;
-    llr_tkeep = '0;
-    llr_tlast = 1'b0;
-    llr_tuser = '0;
+    llr_tdata  = '0;
+    llr_tkeep  = '0;
+    llr_tlast  = 1'b0;
+    llr_tuser  = '0;
     @(posedge rst_n);
     forever begin
       @(negedge clk);
@@ -230,8 +232,9 @@ module tb_polar_formal_flow;
     repeat (10) @(posedge clk);
     $display("responses %0d, decoded %0d, request errors %0d, LLR errors %0d", responses, decoded,
              request_errors, llr_errors);
-    $display("set-up while held %0d, channel writes while held %0d, rate recovery beside a write %0d",
-             setup_held, chan_write_held, rate_while_write);
+    $display(
+        "set-up while held %0d, channel writes while held %0d, rate recovery beside a write %0d",
+        setup_held, chan_write_held, rate_while_write);
     if (responses < 50 || decoded == 0 || request_errors == 0 || llr_errors == 0
         || setup_held == 0 || chan_write_held == 0 || rate_while_write == 0
         || u_harness.id_queue.size() != 0) begin

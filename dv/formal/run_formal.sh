@@ -23,6 +23,19 @@ else
 fi
 mkdir -p "$out"
 : "${SIM_RUN:?SIM_RUN is not set, run through make}"
+# ABC can hang under a long temporary folder name
+export TMPDIR=/tmp
+
+# Runs a command and keeps its user and system time in a file, where GNU time is installed
+timed() {
+  local file=$1
+  shift
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -f '%U %S' -o "$file" "$@"
+  else
+    "$@"
+  fi
+}
 
 # A task passes only when SymbiYosys reports PASS; FAIL, UNKNOWN, ERROR and TIMEOUT all fail. A
 # reach task expects a failure and passes only when SymbiYosys finds it, which it reports with a
@@ -35,7 +48,7 @@ prove() {
   [ -n "$file" ] || file=admission.sby
   start=$(date +%s)
   rm -rf "${out:?}/$task"
-  (cd "$(dirname "$file")" && TMPDIR=/tmp /usr/bin/time -f '%U %S' -o "$out/$task.cpu" \
+  (cd "$(dirname "$file")" && timed "$out/$task.cpu" \
     sby -f "$(basename "$file")" -d "$out/$task" "$task") >"$out/$task.log" 2>&1
   code=$?
   status=$(awk '{print $1}' "$out/$task/status" 2>/dev/null || echo ERROR)
@@ -81,7 +94,7 @@ simulate_polar() {
       ;;
   esac
   # shellcheck disable=SC2086
-  if (cd ../.. && /usr/bin/time -f '%U %S' -o "$log.cpu" timeout 600 $SIM_RUN \
+  if (cd ../.. && timed "$log.cpu" timeout 600 $SIM_RUN \
         -f dv/formal/polar/$list dv/formal/polar/$top.sv --top $top $options \
         $SIM_SEED "$seed" +CYCLES="$polar_cycles") >"$log" 2>&1 \
      && grep -Eq '^1 passed, 0 failed$' "$log"; then

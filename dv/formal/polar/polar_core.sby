@@ -1,10 +1,11 @@
-# Lazy copy, list and progress of the list decoder core at N = 8: the n8 configuration has four
-# paths, the n8l2 configuration two, each of four elements.
+# Lazy copy, list and progress of the list decoder core at N = 8: the n8 and n8l4 configurations
+# have four paths, the n8l2 configuration two, each of four elements.
 # Every bmc task is bounded from reset, and its depth counts the reset cycle. Depths and the
 # decode bound are explained in README.rst.
 
 [tasks]
 n8l2_p1 n8l2 bmc
+n8l4_p1 n8l4 bmc
 n8_p2 n8 bmc
 n8_p5 n8 bmc
 cover_n8l2 n8l2 cover
@@ -20,6 +21,7 @@ reach: expect fail
 ~n8l2_p1: timeout 900
 n8l2_p1: timeout 1800
 n8l2_p1: depth 45
+n8l4_p1: depth 24
 n8_p2: depth 48
 n8_p5: depth 48
 cover_n8l2: depth 12
@@ -34,6 +36,7 @@ cover: smtbmc yices
 
 [script]
 n8l2: read_slang -DFORMAL -G LogMaxN=3 -G ListSize=2 -G PePerPath=4 -G IntBits=8 -G TagWrites=1 -G DecodeBound=45 --top cal_polar_formal_core cal_bits_pkg.sv cal_polar_pkg.sv cal_polar_tables_pkg.sv cal_polar_core_pkg.sv cal_polar_select.sv cal_polar_paths.sv cal_polar_sched.sv cal_polar_pe.sv cal_polar_llr_mem.sv cal_polar_psum.sv cal_polar_metric.sv cal_polar_core.sv cal_polar_formal_core.sv
+n8l4: read_slang -DFORMAL -G LogMaxN=3 -G ListSize=4 -G PePerPath=4 -G IntBits=8 -G TagWrites=1 -G DecodeBound=45 --top cal_polar_formal_core cal_bits_pkg.sv cal_polar_pkg.sv cal_polar_tables_pkg.sv cal_polar_core_pkg.sv cal_polar_select.sv cal_polar_paths.sv cal_polar_sched.sv cal_polar_pe.sv cal_polar_llr_mem.sv cal_polar_psum.sv cal_polar_metric.sv cal_polar_core.sv cal_polar_formal_core.sv
 n8: read_slang -DFORMAL -G LogMaxN=3 -G ListSize=4 -G PePerPath=4 -G DecodeBound=45 --top cal_polar_formal_core cal_bits_pkg.sv cal_polar_pkg.sv cal_polar_tables_pkg.sv cal_polar_core_pkg.sv cal_polar_select.sv cal_polar_paths.sv cal_polar_sched.sv cal_polar_pe.sv cal_polar_llr_mem.sv cal_polar_psum.sv cal_polar_metric.sv cal_polar_core.sv cal_polar_formal_core.sv
 prep -top cal_polar_formal_core
 
@@ -45,6 +48,7 @@ cover_n8l2: cutpoint w:u_core.g_path*.u_pe.result
 
 # Each task keeps its own group of assertions
 n8l2_p1: select -set keep n:p1_*
+n8l4_p1: select -set keep n:p1_*
 n8_p2: select -set keep n:p2_*
 n8_p5: select -set keep n:p5_*
 reach_crc_stop: select -set keep n:r_crc_stop

@@ -11,6 +11,8 @@ SIM_DEFINE = -D
 # Random start state of every flop and memory of the design under test
 SIM_RANDOM_START = --two-state=random:SEED --two-state-module MODULE
 SIM_SEED = --seed
+# Mutant runs stop at the first failed assertion or $$error, because the test has failed by then
+MUTANT_SIM_RUN = $(SIM_RUN) --stop-after-errors 1
 
 # Elaboration check: refuses latches, combinational loops, undriven and multiply driven nets.
 # The clock-gate wrapper holds the one intended latch, so it is a black box here.
@@ -35,3 +37,7 @@ PNR_FLOW_RUN = make -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(R
 PNR_EQUIV_RUN = $(CURDIR)/tools/equiv.sh
 PNR_EQUIV_LIBS = $(SYN_LIBS)
 GATE_SIM_RUN = $(SIM) sim --timescale 1ns/1ps -nospecify
+
+# Equivalence of a mutated unit to the unchanged RTL for dv/mutants/run.sh, which adds its own
+# arguments: the unit, file list, both trees, the mode, the output folder, threads and libraries
+MUTANT_PROOF_RUN = $(CURDIR)/tools/mutant_equiv.sh

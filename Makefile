@@ -158,10 +158,19 @@ pnr:
 
 # One-line RTL faults of dv/mutants/mutants.tsv, each run against its test on a copy of the tree.
 # A unit's rows run here once that unit's own tests pass.
-MUTANT_UNITS ?= store calendar hash tracker budget emitter feedback polar/intake polar/search polar/output
+MUTANT_UNITS ?= store calendar hash tracker budget emitter feedback polar/intake polar/search polar/output \
+  polar/core
 
 mutants:
-	+OUT=$(BUILD_DIR)/mutants dv/mutants/run.sh $(MUTANT_UNITS)
+	+OUT=$(BUILD_DIR)/mutants SIM_RUN='$(MUTANT_SIM_RUN)' dv/mutants/run.sh $(MUTANT_UNITS)
+
+# Equivalence proofs of the mutants that no test can kill, outside CI because each takes several
+# CPU minutes. make mutants counts the rows of dv/mutants/proofs.tsv as proved by this target.
+.PHONY: mutant-proofs
+
+mutant-proofs:
+	+OUT=$(BUILD_DIR)/mutant_proofs MUTANT_PROOF_RUN='$(MUTANT_PROOF_RUN)' MUTANT_PROOF_LIBS='$(SYN_LIBS)' \
+	  dv/mutants/run.sh --proofs
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,3 +1,4 @@
++incdir+rtl/polar
 rtl/lib/cal_bits_pkg.sv
 rtl/polar/cal_polar_pkg.sv
 rtl/polar/cal_polar_tables_pkg.sv
@@ -5,6 +6,7 @@ rtl/lib/cal_fifo.sv
 rtl/lib/cal_ram_1p.sv
 rtl/lib/cal_clock_gate.sv
 rtl/lib/cal_reset_sync.sv
+rtl/polar/intake/cal_polar_req_check.sv
 rtl/polar/intake/cal_polar_intake.sv
 rtl/polar/search/cal_polar_chan_buffer.sv
 rtl/polar/search/cal_polar_rate.sv

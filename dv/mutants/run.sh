@@ -50,13 +50,15 @@ failure_reports='CHECK FAILED: |\] FAILED: |\] SCOREBOARD: |\[cal_ref\] mismatch
 
 run_watched() {
   local copy=$1 pid
-  # A session of its own, so the stop reaches every process of the run
+  # A session of its own, so that its processes can be told from those of other runs
   (cd "$copy" && OUT=run JOBS=1 exec setsid -w dv/run_tests.sh mutant.list > run.log 2>&1) &
   pid=$!
   while kill -0 "$pid" 2>/dev/null; do
     if grep -qE "$failure_reports" "$copy"/run/*_*.log 2>/dev/null; then
       grep -hE -m1 "$failure_reports" "$copy"/run/*_*.log > "$copy/stopped"
-      kill -- -"$pid" 2>/dev/null
+      # Only the simulator's time-out wrapper is stopped, which stops the simulator. The rest of
+      # the run then ends as usual, so the CPU time of the whole run is still counted.
+      kill $(pgrep -s "$pid" -x timeout) 2>/dev/null
       break
     fi
     sleep 1

@@ -3,8 +3,7 @@
 # mutant_equiv.sh unit files original mutant mode out threads libs..
 #
 # The reference is written from the original tree, and the mutant's copy is synthesized. Both trees
-# hold the same file list. Only exit 0 passes. The reference holds an x wherever the RTL leaves a
-# value open (findings.txt lists them), so such a value may differ in the mutant.
+# hold the same file list. Only exit 0 passes.
 set -eu
 unit=$1 files=$2 original=$3 mutant=$4 mode=$5 out=$6 threads=$7
 shift 7
@@ -31,6 +30,12 @@ mkdir -p "$out/in"
   --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --stages "$out/in/stages" --threads "$threads" \
   -o "$out/in/net.v" -f "$files") > "$out/synth.log" 2>&1
 
+# An x of the reference may take any value in the netlist only where the RTL leaves a value open
+golden_x=free
+if grep -Eq '^(x|z|undriven|full_case|parallel_case) ' "$out/in/findings.txt"; then
+  golden_x=dont_care
+fi
+
 lib_list=$(printf "'%s', " "${libs[@]}")
 cat > "$out/job.yaml" <<JOB
 input_paths:
@@ -42,7 +47,7 @@ liberty_files: [${lib_list%, }]
 mode: $mode
 reset: {rst_n: 0}
 reset_cycles: 2
-golden_x: dont_care
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']

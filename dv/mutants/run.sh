@@ -94,8 +94,8 @@ run_mutant() {
 
 # Equivalence of the mutated unit to the unchanged one, on a copy of its own
 prove_mutant() {
-  local id=$1 top files mode claim
-  IFS=$'\t' read -r id top files mode claim < <(awk -F '\t' -v id="$id" 'NR > 1 && $1 == id' "$proofs")
+  local id=$1 top files mode log claim
+  IFS=$'\t' read -r id top files mode log claim < <(awk -F '\t' -v id="$id" 'NR > 1 && $1 == id' "$proofs")
   local work="$out/$id"
   local line
   line=$(apply_mutant "$id" "$work/tree")

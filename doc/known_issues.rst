@@ -218,6 +218,9 @@ Verification
 Polar decoder
 -------------
 
+Features and targets
+~~~~~~~~~~~~~~~~~~~~
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
@@ -235,16 +238,72 @@ Polar decoder
        chosen limits 256 and 496 give 303.8 and 770.4 core cycles a decode with and without the
        limit. Limits of 144 and 352 reach 50.5% and 56.3%, at a cost well above 0.1 dB. The two
        ``early_stop`` lines are listed in ``dv/known_failures.list``.
-   * - The clean codewords of AL 1, 2 and 4 are independent of the model only in their tables,
-       CRC and polar transform.
-     - The independent encoder package has no puncturing or shortening, so the pre-frozen set and
-       the bit selection of TS 38.212 section 5.4.1 in the codeword generator are written from the
-       same reading of the standard as the reference model. The codewords of AL 8 and 16 come from
-       the package end to end.
-   * - The decoder has no RTL coverage figure, cover-point count, formal proof or layout yet.
-     - These belong to the decoder's closure. The lazy-copy rule and the list size are checked by
-       concurrent assertions in simulation only, and the core takes its sizes from the package, so
-       the small sizes that a proof would use need parameters first.
+   * - Only the shipped configuration is simulated. The configuration of ``make lint`` and
+       ``make elab`` is checked by lint and elaboration alone, and the core at small sizes by its
+       small testbench and the proofs.
+     - The reference model decodes at list size 8 only. The small core testbench compares the
+       decided bits of clean codewords exactly, and random codes only against range checks and
+       the RTL's assertions.
+   * - A configuration must have at least two RNTIs, and 1, 2 or 4 sizes.
+     - With one RNTI the core's RNTI index has no bits, and at three sizes the search's arrays
+       indexed by size can be read past their end. The top refuses these values at elaboration.
+   * - At the small sizes of the proofs a code cannot hold all A payload bits.
+     - Payload bits that are no information bit keep old values in the outcome. The shipped codes
+       always hold K = A + 24 bits, so this never shows there.
+   * - When a size is found while the next size of the same job was already prepared, the next
+       job's set-up (up to 71 cycles) and rate recovery (up to 219) are not hidden.
+     - The walker prepares one size ahead. Target 1 holds, because a single size is prepared
+       there.
+   * - The core takes a new descriptor only once its outcome has been taken, which costs one
+       cycle a decode.
+     - Target 1 holds at 1,057 cycles a job.
+
+Implementation
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - The packing selects of the list selection settle more than once a cycle, and its first
+       stage compares unregistered sums.
+     - Registered compare inputs and registered packing selects do not both fit in the two cycles
+       of the selection at 425 MHz. The glitches end at the output flops.
+   * - The elaboration check warns that registers feeding the clock-gate enables clock blocks that
+       read registers of the same edge.
+     - The clock gate is a black box in that check. The gate latches its enable while the clock is
+       low, so the enable settles before the edge it gates. The planner shows the same warnings.
+   * - ``pready`` still depends on the reset pin through a gate.
+     - No port takes or offers a transfer while the pin or its synchronized copy holds reset, as
+       the specification states, so the pin masks the registered ``pready``. ``prdata`` and
+       ``pslverr`` leave from flops.
+
+Verification
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - The clean codewords of AL 1, 2 and 4 in ``clean_codewords.txt`` share the pre-frozen set and
+       bit selection with the model's reading of the standard.
+     - py3gpp has no puncturing or shortening. The 92 codewords of ``sionna_codewords.txt`` cover
+       A = 12, 23, 24, 40, 70, 71, 84 and 140 at those levels with the rate matching of
+       sionna-no-rt 2.2.0, whose CRC step leaves out the 24 leading ones and the RNTI, so its
+       generator adds those two steps. The package's puncturing pattern and its extra frozen range
+       differ slightly from the standard's text, which changes no information set at AL 1, 2 or 4
+       for any A (checked by the generator for A = 12 to 140).
+   * - The decoder's proofs are bounded.
+     - ``make formal`` proves each property to the depth that ``dv/formal/README.rst`` gives, with
+       the reason for each. K-induction of the lazy-copy property did not close and ABC's pdr had
+       not finished after three minutes. The lazy copy with four paths is proved to depth 24, about
+       half a decode, and N = 16 runs in simulation only. Two decoded jobs in a row are ordered in
+       simulation only, and a response that never leaves cannot fail a bounded check. The clock
+       gates, the handshake masks and the RTL's own assertions are outside the harnesses.
    * - No found response with a metric of 4,095 is reached at the top level.
      - A codeword far enough from the channel to saturate every path makes every path tie and fail.
        The core's unit testbench reaches a found outcome at 4,095 with hand-made tables
@@ -255,29 +314,21 @@ Polar decoder
    * - ``unit_clk_en`` is checked at rest, during reset and in test mode, not during traffic.
      - The top-level testbench measures core cycles from it but does not check each enable
        against the unit's work.
-   * - When a size is found while the next size of the same job was already prepared, the next
-       job's set-up (up to 71 cycles) and rate recovery (up to 219) are not hidden.
-     - The walker prepares one size ahead. Target 1 holds, because a single size is prepared
-       there.
-   * - The core takes a new descriptor only once its outcome has been taken, which costs one
-       cycle a decode.
-     - Target 1 holds at 1,057 cycles a job.
-   * - The register read path is combinational from ``paddr`` to ``prdata``.
-     - It is the decoder's worst path at synthesis (+174 ps, ``make synth``).
-   * - The packing selects of the list selection settle more than once a cycle, and its first
-       stage compares unregistered sums.
-     - Registered compare inputs and registered packing selects do not both fit in the two cycles
-       of the selection at 425 MHz. The glitches end at the output flops.
-   * - The elaboration check warns that registers feeding the clock-gate enables clock blocks that
-       read registers of the same edge.
-     - The clock gate is a black box in that check. The gate latches its enable while the clock is
-       low, so the enable settles before the edge it gates. The planner shows the same warnings.
-   * - The core's twelve mutant rows run outside ``make ci``, and three of them survive.
-     - M79 and M80 widen the load condition of the selection's output flops and of the leaf
-       register, which then reload the values they already hold, and M83 weakens a concurrent
-       assertion of the LLR memories rather than logic (the draw script took lines up to the
-       simulation-only block, and this module's first assertions stand before it; the script now
-       stops at the first assertion). None can change an output, but waiving them would put the
-       decoder's share at four waived rows against at most two. ``make mutants
-       MUTANT_UNITS=polar/core`` kills the other nine. The intake, search and output rows are in
-       ``make ci`` (17 killed, M67 waived).
+   * - M83 is proved equivalent, not killed.
+     - It weakens a concurrent assertion of the LLR memories, and a weaker check never fails more
+       often, so no test can kill it. ``make mutant-proofs`` proves the synthesized logic of the
+       mutated unit equal to the unchanged one, which shows that the fault cannot change the
+       hardware and nothing about what the assertion catches. The proof runs outside ``make ci``,
+       which counts the row as proved from ``dv/mutants/proofs.tsv``, so it must be run again
+       whenever the LLR memories change.
+   * - M73 is waived.
+     - Since register reads are registered, the fault reaches the write strobe only in back-to-back
+       setup phases, which APB4 does not allow. The decoder's two waived rows are M67 and M73.
+       M79 and M80 are killed by the hold assertions of the selection's output slots and of the
+       leaf values, which check the power rule that removed paths hold their operands.
+   * - M76 and M80 name text that occurs more than once in ``cal_polar_core.sv``.
+     - They are found only at their recorded line, like the five planner rows above.
+   * - An error reported at elaboration counts as a kill in ``make mutants``.
+     - The runner tells a build error from a test failure by the simulator's exit and the bench's
+       failure lines. An elaboration ``$error`` of a mutated configuration check would pass for a
+       kill. No row of the table sits on such a check.

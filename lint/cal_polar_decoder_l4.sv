@@ -1,4 +1,5 @@
-// The polar decoder at list size 4 with 8 elements per path, for lint and elaboration
+// The polar decoder at list size 4, 8 elements per path, two sizes and four RNTIs, for lint and
+// elaboration
 module cal_polar_decoder_l4 (
     input logic clk,
     input logic rst_n,

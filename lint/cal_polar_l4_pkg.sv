@@ -1,4 +1,5 @@
-// Second configuration of the polar decoder, checked by lint and elaboration only
+// Second configuration of the polar decoder, checked by lint and elaboration only. It differs from
+// the shipped one in list size, elements per path, sizes, RNTIs, and channel and metric widths.
 `include "cal_polar_typedef.svh"
 
 package cal_polar_l4_pkg;
@@ -6,13 +7,13 @@ package cal_polar_l4_pkg;
   localparam cal_polar_pkg::cal_polar_cfg_t Cfg = '{
       ListSize: 4,
       PePerPath: 8,
-      Sizes: cal_polar_pkg::PolarCfg.Sizes,
-      Rntis: cal_polar_pkg::PolarCfg.Rntis,
-      LlrBits: cal_polar_pkg::PolarCfg.LlrBits,
-      ChanBits: cal_polar_pkg::PolarCfg.ChanBits,
-      IntBits: cal_polar_pkg::PolarCfg.IntBits,
-      MetricBits: cal_polar_pkg::PolarCfg.MetricBits,
-      LimitBits: cal_polar_pkg::PolarCfg.LimitBits
+      Sizes: 2,
+      Rntis: 4,
+      LlrBits: 8,
+      ChanBits: 6,
+      IntBits: 8,
+      MetricBits: 11,
+      LimitBits: 10
   };
 
   `CAL_POLAR_TYPEDEF_PORTS(Cfg)

@@ -98,16 +98,30 @@ The top refuses, at elaboration, a configuration outside these values:
      - A beat carries eight LLRs of one byte
    * - ``ChanBits``
      - 7
-     - 2 to ``LlrBits``
-     - The clamp of rate recovery
-   * - ``IntBits``, ``MetricBits``, ``LimitBits``
-     - 8, 12, 11
-     - ``IntBits`` at most 15
+     - 2 to ``LlrBits``, below ``IntBits``
+     - The clamp of rate recovery, and a channel LLR stays above the most negative internal value
+   * - ``IntBits``
+     - 8
+     - Above ``ChanBits``, at most 15
      - Field of ``BUILD``
+   * - ``MetricBits``
+     - 12
+     - At least ``IntBits`` - 1 + log2(``PePerPath``)
+     - A row's penalty fits the metric
+   * - ``LimitBits``
+     - 11
+     - 1 to ``MetricBits`` - 1
+     - The metric's largest value is above every limit
 
-Lint and elaboration (``make lint``, ``make elab``) also check the top at list size 4 with 8
-elements per path (``lint/cal_polar_decoder_l4.sv``), which has the same ports. Only the shipped
-build is simulated and synthesized.
+The top also refuses ``req_t`` and ``rsp_t`` whose widths, or those of their fields that follow the
+configuration, differ from the records that ``CAL_POLAR_TYPEDEF_PORTS`` builds from ``Cfg``. Both
+checks stand outside any ``ifndef SYNTHESIS``, so synthesis refuses the same builds as simulation.
+
+Lint and elaboration (``make lint``, ``make elab``) also check the top at a second configuration
+(``lint/cal_polar_l4_pkg.sv``, wrapper ``lint/cal_polar_decoder_l4.sv``): list size 4, 8 elements
+per path, 2 sizes, 4 RNTIs, 6-bit channel LLRs, an 11-bit metric and a 10-bit limit, with its
+``req_t`` and ``rsp_t`` built by ``CAL_POLAR_TYPEDEF_PORTS``. Only the shipped build is simulated
+and synthesized.
 
 Intake
 ------

@@ -107,8 +107,9 @@ Ports
        (bit 2).
 
 ``req_t`` and ``rsp_t`` are type parameters of ``cal_polar_decoder``. The defaults below are
-``cal_polar_pkg::req_t`` and ``cal_polar_pkg::rsp_t``. A replacement type must keep their field
-names and widths.
+``cal_polar_pkg::req_t`` and ``cal_polar_pkg::rsp_t``, the records of the shipped build. The
+records of another configuration are built with ``CAL_POLAR_TYPEDEF_PORTS`` from the same ``Cfg``
+that the top takes, and the top refuses at elaboration records whose widths differ from those.
 
 Requests
 --------

@@ -58,11 +58,57 @@ module cal_polar_decoder #(
   localparam int unsigned RowW = MaxLogN - $clog2(Cfg.PePerPath);
 
   // Configurations that the units are built for. Sizes is a power of two so that no size index
-  // reads past its array, and one RNTI would give the core's RNTI index no bits.
+  // reads past its array, and one RNTI would give the core's RNTI index no bits. A channel LLR
+  // stays above the most negative internal value, a row's penalty fits the metric, and the
+  // metric's largest value is above every limit.
+  localparam int unsigned PenaltyW = Cfg.IntBits - 1 + $clog2(Cfg.PePerPath);
+
   if (Cfg.LlrBits != 8 || Cfg.ChanBits < 2 || Cfg.ChanBits > Cfg.LlrBits
       || !(Cfg.Sizes inside {1, 2, 4}) || Cfg.Rntis < 2 || Cfg.Rntis > 15 || Cfg.IntBits > 15
-      || !(Cfg.ListSize inside {2, 4, 8}) || !(Cfg.PePerPath inside {4, 8, 16})) begin : g_config_error
+      || !(Cfg.ListSize inside {2, 4, 8}) || !(Cfg.PePerPath inside {4, 8, 16})
+      || Cfg.ChanBits >= Cfg.IntBits || PenaltyW > Cfg.MetricBits || Cfg.LimitBits < 1
+      || Cfg.LimitBits >= Cfg.MetricBits) begin : g_config_error
     $error("cal_polar_decoder: configuration out of range");
+  end
+
+  // Port records against those that CAL_POLAR_TYPEDEF_PORTS builds from Cfg: the records and
+  // their fields whose widths follow Cfg
+  typedef req_t port_req_t;
+  typedef rsp_t port_rsp_t;
+
+  if (1) begin : g_ports
+    `CAL_POLAR_TYPEDEF_PORTS(Cfg)
+
+    localparam req_t CfgReq = '0;
+    localparam rsp_t CfgRsp = '0;
+    localparam logic [9:0][15:0] PortW = {
+      16'($bits(port_req_t)),
+      16'($bits(req.size_a)),
+      16'($bits(req.rnti_mask)),
+      16'($bits(req.rnti)),
+      16'($bits(req.metric_limit)),
+      16'($bits(port_rsp_t)),
+      16'($bits(rsp.size_index)),
+      16'($bits(rsp.rnti_index)),
+      16'($bits(rsp.metric)),
+      16'($bits(rsp.sizes_skipped))
+    };
+    localparam logic [9:0][15:0] CfgW = {
+      16'($bits(req_t)),
+      16'($bits(CfgReq.size_a)),
+      16'($bits(CfgReq.rnti_mask)),
+      16'($bits(CfgReq.rnti)),
+      16'($bits(CfgReq.metric_limit)),
+      16'($bits(rsp_t)),
+      16'($bits(CfgRsp.size_index)),
+      16'($bits(CfgRsp.rnti_index)),
+      16'($bits(CfgRsp.metric)),
+      16'($bits(CfgRsp.sizes_skipped))
+    };
+
+    if (PortW != CfgW) begin : g_port_error
+      $error("cal_polar_decoder: req_t or rsp_t differs from CAL_POLAR_TYPEDEF_PORTS(Cfg)");
+    end
   end
 
   // Reset and clocks

@@ -30,4 +30,26 @@ package cal_polar_core_pkg;
     return (cal_polar_pkg::MaxK < (1 << log_max_n)) ? cal_polar_pkg::MaxK : (1 << log_max_n);
   endfunction
 
+  // One row of work in the shipped build, the default of the schedule's record. The core declares
+  // its own from its parameters.
+  localparam int unsigned SchedStageW = stage_bits(cal_polar_pkg::MaxLogN);
+  localparam int unsigned SchedRowW = row_bits(
+      cal_polar_pkg::PolarCfg.PePerPath, cal_polar_pkg::MaxLogN
+  );
+  localparam int unsigned SchedElemW = elem_bits(cal_polar_pkg::PolarCfg.PePerPath);
+
+  typedef struct packed {
+    logic                              done;
+    logic                              right;
+    logic                              zero;
+    logic                              leaf;
+    logic                              root;
+    logic [SchedStageW-1:0]            stage;
+    logic [SchedRowW-1:0]              row;
+    logic                              last;
+    logic [SchedRowW:0]                half;
+    logic [SchedElemW-1:0]             count;
+    logic [cal_polar_pkg::MaxLogN-1:0] leaf_index;
+  } sched_op_t;
+
 endpackage

@@ -8,7 +8,7 @@
 module cal_polar_sched #(
     parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
     parameter int unsigned LogMaxN = cal_polar_pkg::MaxLogN,
-    parameter type sched_op_t = logic,
+    parameter type sched_op_t = cal_polar_core_pkg::sched_op_t,
     localparam int unsigned StageW = cal_polar_core_pkg::stage_bits(LogMaxN),
     localparam int unsigned NodeMapW = 2 << LogMaxN
 ) (

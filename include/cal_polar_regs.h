@@ -3,11 +3,12 @@
 #define CAL_POLAR_REGS_H
 
 /*
- * Read timing: a transfer takes two cycles, setup and access, with no wait state. A read returns
- * the register as it stood in its setup cycle, so it includes every write completed before that
- * cycle and every event counted up to the cycle before it. A read right after a write to the same
- * register returns the written value. An access already in its access phase when the reset ends
- * gets one wait state.
+ * Read timing: a transfer takes two cycles, setup and access. A read returns the register as it
+ * stood in its setup cycle, so it includes every write completed before that cycle and every event
+ * counted up to the cycle before it. A read right after a write to the same register sees the
+ * write: a counter reads 0, an IRQ_STATUS bit reads its value after the write-one-to-clear, and
+ * IRQ_ENABLE reads the written bits. The only wait state is in a transfer already in its access
+ * phase when the reset ends.
  */
 
 /* Identification and build */

@@ -1,9 +1,9 @@
 // Polar decoder APB4 registers, counters and interrupt
 //
 // The register is sampled at the end of the setup phase and the read data, the error flag and
-// pready all leave from flops, so an access takes two cycles with no wait state. Writes act at the
-// end of the access phase. A counter write and an event in the same cycle leave the counter at 0,
-// while an IRQ_STATUS clear and a set of the same bit leave it set.
+// pready all leave from flops, so an access takes two cycles, and gets one wait state only when the
+// reset ends in its access phase. Writes act at the end of the access phase. A counter write and an
+// event in the same cycle leave it at 0, while an IRQ_STATUS clear and a set of a bit leave it set.
 `include "cal_polar_typedef.svh"
 
 module cal_polar_regs #(

@@ -619,6 +619,7 @@ module cal_polar_core #(
     assign full_scale[p] = live[p] && metric[p] == '1;
   end
 
+  // verilog_format: off
   cov_crc_stop: cover property (@(posedge clk) disable iff (!rst_n) flush && crc_fail);
   cov_metric_stop_run: cover property (@(posedge clk) disable iff (!rst_n)
                                        flush && !crc_fail && info_k < InfoIdxW'(info_count));
@@ -626,6 +627,7 @@ module cal_polar_core #(
                                           state == StateWinner && win_valid && win_above);
   cov_metric_saturated: cover property (@(posedge clk) disable iff (!rst_n)
                                         state == StateRun && full_scale != '0);
+  // verilog_format: on
 `endif
 
 endmodule

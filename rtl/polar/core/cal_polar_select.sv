@@ -367,8 +367,10 @@ module cal_polar_select #(
     end
   end
 
+  // verilog_format: off
   cov_select_tie_last: cover property (@(posedge clk) disable iff (!rst_n)
                                        stage_valid && tie_at_cut);
+  // verilog_format: on
 `endif
 
 endmodule

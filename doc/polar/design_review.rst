@@ -5,8 +5,9 @@ The architecture plan of the polar decoder was reviewed before any design work b
 had no part in it, working from the requirements and the plan alone. Each row keeps a fault that
 they showed with a concrete case, its severity, the fix that is now in the design, and the test or
 run that covers it. Test names are entries of ``dv/polar/tests.list`` (bench ``polar_decoder``).
-Rows R1 and R2 were found later, when the RTL was read against the requirements, and are kept here
-in the same form.
+Rows R1 and R2 were found later, when the RTL was read against the requirements, and rows R3 to R5
+when a reviewer who had no part in the fix of R1 worked cases through it. They are kept here in the
+same form.
 
 .. list-table::
    :header-rows: 1
@@ -71,9 +72,9 @@ in the same form.
        length of the core is a parameter too. The top builds its internal records from its own
        ``Cfg`` with the macros of ``cal_polar_typedef.svh``, and refuses a configuration outside
        the limits of the architecture.
-     - ``make lint`` and ``make elab`` of the top at list size 4 with 8 elements per path
-       (``polar_decoder_l4``), and the proofs of ``make formal``, which build the core at small
-       sizes
+     - ``make lint`` and ``make elab`` of the top at list size 4 with 8 elements per path, two
+       sizes, four RNTIs and narrower channel, metric and limit widths (``polar_decoder_l4``), and
+       the proofs of ``make formal``, which build the core at small sizes
    * - R2
      - ``prdata`` was a mux from ``paddr``, a path from port to port through the whole register
        decode, with the input and output delays of both ports on it. It was the decoder's worst
@@ -83,3 +84,27 @@ in the same form.
        ``pslverr`` and ``pready`` leave from flops. A transfer still takes two cycles.
      - ``polar_regs`` cases of back-to-back reads and writes and of a read in the first cycle after
        reset, and the worst path of the synthesis notes
+   * - R3
+     - A top with 8-bit channel LLRs and 8-bit internal LLRs, or with a limit as wide as the metric,
+       passed the top's configuration check. Only the core's own width check refused it, and that
+       check sat in the simulation-only block, so synthesis built a core whose metrics wrap.
+     - medium
+     - The top's elaboration check, outside the simulation-only block, refuses every width that
+       the core cannot hold, with the rules in the architecture's configuration table.
+     - ``make elab`` of both decoder tops, and the configuration of ``polar_decoder_l4``
+   * - R4
+     - A top built with two sizes and four RNTIs but the shipped ``req_t`` and ``rsp_t`` elaborated
+       without a message. The units cut the 128-bit RNTI field to 64 bits, and the request check
+       read the RNTI mask of size 0 as the masks of sizes 0 and 1.
+     - medium
+     - The top compares ``req_t`` and ``rsp_t``, whole and field by field, with the records that
+       ``CAL_POLAR_TYPEDEF_PORTS`` builds from its ``Cfg``, and stops elaboration on a difference.
+       The lint configuration now changes the sizes, RNTIs and widths too.
+     - ``make lint`` and ``make elab`` of ``polar_decoder_l4``, whose records are built by the macro
+   * - R5
+     - The schedule's operation record defaulted to a plain bit, so the unit did not elaborate on
+       its own, unlike every other unit.
+     - low
+     - The core package holds the shipped operation record as the schedule's default. The core
+       still passes its own record.
+     - Elaboration of ``cal_polar_sched`` alone (slang and Verilator)

@@ -9,27 +9,72 @@ start=$(date +%s)
 
 # The verilated model is compiled by a make of its own, not by verilator --build, so that the
 # compile takes the job slots of the parent make instead of adding a pool of its own.
+verilate() {
+  local build=$1 files=$2 top=$3 defines=$4 log=$5
+  # shellcheck disable=SC2086
+  verilator --main --exe --timing --assert --coverage-line --coverage-user \
+    --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style $defines $files \
+    --top-module "$top" --prefix Vsim -Mdir "$out/build/$build" >"$log" 2>&1 || return 1
+  use_runtime "$build"
+  make --no-print-directory -C "$out/build/$build" -f Vsim.mk -f "$PWD/$here/build.mk" \
+    OPT_FAST=-O1 OPT_GLOBAL=-O1 large-objects default >>"$log" 2>&1 \
+  && [ -x "$out/build/$build/Vsim" ]
+}
+
+# The simulator's runtime library (about 23 CPU seconds) is compiled once, for an empty top with
+# the options of every build, and copied into each build after its verilation. The copies are
+# newer than the build's makefile, so its make takes them as they are. A build whose copy is
+# missing compiles the library itself.
+runtime_one() {
+  local began=$SECONDS dir="$out/build/runtime" cpu="$out/log/build_runtime.cpu"
+  mkdir -p "$dir"
+  printf 'module tb_runtime;\n  initial #1 $finish;\nendmodule\n' > "$dir/tb_runtime.sv"
+  if cpu_seconds "$cpu" verilate runtime "$dir/tb_runtime.sv" tb_runtime "" \
+       "$out/log/build_runtime.log"; then
+    touch "$out/build/runtime.done"
+    echo "BUILD runtime ($(( SECONDS - began )) s, $(cat "$cpu") cpu s)"
+  else
+    touch "$out/build/runtime.failed"
+    echo "BUILD-FAIL runtime ($(( SECONDS - began )) s, $(cat "$cpu") cpu s, $out/log/build_runtime.log)"
+  fi
+}
+
+use_runtime() {
+  [ "$1" = runtime ] && return
+  while [ ! -f "$out/build/runtime.done" ] && [ ! -f "$out/build/runtime.failed" ]; do
+    sleep 1
+  done
+  [ -f "$out/build/runtime.done" ] && cp "$out/build/runtime/"verilated*.o "$out/build/$1/"
+}
+
+# CPU seconds (user and system) of a step and its children, the step's output going to its log
+cpu_seconds() {
+  local TIMEFORMAT='%3U %3S' file=$1
+  shift
+  { time "$@" 2>&3 3>&-; } 3>&2 2>"$file"
+  local status=$?
+  awk '{ printf "%.1f\n", $1 + $2 }' "$file" > "$file.sum"
+  mv "$file.sum" "$file"
+  return "$status"
+}
+
 build_one() {
   local build=$1 began=$SECONDS
   local files="-f rtl/${build}.f -f dv/tb.f" top=tb_top defines="" log="$out/log/build_${build}.log"
+  local cpu="$out/log/build_${build}.cpu"
   if [ "$build" = reduced ]; then defines="+define+CAL_REDUCED"; fi
   if [ -f "dv/unit/${build}.f" ]; then files="-f dv/unit/${build}.f"; top="tb_${build}"; fi
+  if [ -f "dv/polar/${build}.f" ]; then files="-f dv/polar/${build}.f"; top="tb_${build}"; fi
   touch "$out/build/$build.started"
-  if [ ! -f "rtl/${build}.f" ] && [ ! -f "dv/unit/${build}.f" ]; then
+  if [ ! -f "rtl/${build}.f" ] && [ ! -f "dv/unit/${build}.f" ] && [ ! -f "dv/polar/${build}.f" ]; then
     echo "BUILD-FAIL $build (no file list)"
     return
   fi
-  # shellcheck disable=SC2086
-  if verilator --main --exe --timing --assert --coverage-line --coverage-user \
-       --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style $defines $files \
-       --top-module "$top" --prefix Vsim -Mdir "$out/build/$build" >"$log" 2>&1 \
-     && make --no-print-directory -C "$out/build/$build" -f Vsim.mk -f "$PWD/$here/build.mk" \
-       OPT_FAST=-O1 OPT_GLOBAL=-O1 large-objects default >>"$log" 2>&1 \
-     && [ -x "$out/build/$build/Vsim" ]; then
+  if cpu_seconds "$cpu" verilate "$build" "$files" "$top" "$defines" "$log"; then
     touch "$out/build/$build.done"
-    echo "BUILD $build ($(( SECONDS - began )) s)"
+    echo "BUILD $build ($(( SECONDS - began )) s, $(cat "$cpu") cpu s)"
   else
-    echo "BUILD-FAIL $build ($(( SECONDS - began )) s, $log)"
+    echo "BUILD-FAIL $build ($(( SECONDS - began )) s, $(cat "$cpu") cpu s, $log)"
   fi
 }
 
@@ -49,16 +94,16 @@ run_one() {
   # Verilator draws a fresh seed for +verilator+seed+0, so seed 0 runs as 1 to stay repeatable
   local sim_seed=$seed
   [ "$seed" = 0 ] && sim_seed=1
-  local began=$SECONDS
+  local began=$SECONDS cpu="$out/log/$name.cpu"
   # shellcheck disable=SC2086
-  if timeout "$timeout_s" stdbuf -oL "$out/build/$build/Vsim" +TEST="$test" $extra "$@" \
+  if cpu_seconds "$cpu" timeout "$timeout_s" stdbuf -oL "$out/build/$build/Vsim" +TEST="$test" $extra "$@" \
        +verilator+seed+"$sim_seed" +verilator+coverage+file+"$data" >"$log" 2>&1 \
      && grep -Eq '^[0-9]+ passed, 0 failed$' "$log" && [ -f "$data" ]; then
-    echo "PASS $build $test $seed ($(( SECONDS - began )) s)"
+    echo "PASS $build $test $seed ($(( SECONDS - began )) s, $(cat "$cpu") cpu s)"
   elif grep -Eq "^$build +$test +$seed\b" dv/known_failures.list 2>/dev/null; then
-    echo "KNOWN $build $test $seed ($(( SECONDS - began )) s, $log)"
+    echo "KNOWN $build $test $seed ($(( SECONDS - began )) s, $(cat "$cpu") cpu s, $log)"
   else
-    echo "FAIL $build $test $seed ($(( SECONDS - began )) s, $log)"
+    echo "FAIL $build $test $seed ($(( SECONDS - began )) s, $(cat "$cpu") cpu s, $log)"
   fi
 }
 
@@ -82,16 +127,16 @@ rm -rf "$out"
 mkdir -p "$out/build" "$out/log" "$out/data"
 
 # Test selection
-top_list=dv/tests.list
-unit_list=dv/unit_tests.list
-for list in "$top_list" "$unit_list"; do
+lists="dv/tests.list dv/unit_tests.list dv/polar/tests.list dv/polar/unit_tests.list"
+for list in $lists; do
   if [ ! -f "$list" ]; then
     echo "missing test list: $list"
     echo "0 passed, 1 failed"
     exit 1
   fi
 done
-grep -hEv '^\s*(#|$)' "$top_list" "$unit_list" > "$out/tests.list"
+# shellcheck disable=SC2086
+grep -hEv '^\s*(#|$)' $lists > "$out/tests.list"
 
 # Lines of skip.list (build, test, seed and a reason) are left out of the coverage run
 if [ -f "$here/skip.list" ]; then
@@ -100,16 +145,27 @@ if [ -f "$here/skip.list" ]; then
   mv "$out/tests.kept" "$out/tests.list"
 fi
 
-# Jobs: a build of both tops and of every unit bench that the unit list names, then the runs,
-# each run after its own build. The unit benches build ahead of the tops, because the budget bench
-# makes the largest generated code and its build is the longest job of make ci.
+# Jobs: the shared runtime library, a build of every bench that the lists name, then the runs,
+# each run after its own build. The planner's unit benches build first, because the budget bench
+# makes the largest generated code and its build is the longest job of make ci. The decoder's top
+# bench, which makes the second largest, follows them.
 benches=$(awk '{ print $1 }' "$out/tests.list" | sort -u)
 {
+  echo "runtime shared"
+  for bench in $benches; do
+    if [ -f "dv/polar/${bench}.f" ]; then echo "$bench polar"; else echo "$bench planner"; fi
+  done
+} > "$out/benches.txt"
+{
+  echo "runtime"
   for bench in $benches; do
     [ -f "dv/unit/${bench}.f" ] && echo "build $bench"
   done
   for bench in $benches; do
-    [ -f "dv/unit/${bench}.f" ] || echo "build $bench"
+    [ "$bench" = polar_decoder ] && echo "build $bench"
+  done
+  for bench in $benches; do
+    [ -f "dv/unit/${bench}.f" ] || [ "$bench" = polar_decoder ] || echo "build $bench"
   done
   # Runs with the most slots first, after the plusargs overrides
   awk 'NR == FNR { if ($0 !~ /^[[:space:]]*(#|$)/) for (i = 3; i <= NF; i++)
@@ -139,23 +195,30 @@ if [ "$missing" -ne 0 ]; then
   exit 1
 fi
 
-# Merge of the passing runs only
-mapfile -t passed < <(awk '$1 == "PASS" { print "'"$out"'/data/" $2 "_" $3 "_" $4 ".dat" }' "$out/runs.txt")
-if [ "${#passed[@]}" -eq 0 ]; then
-  echo "no passing run to merge"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
-verilator_coverage --write "$out/merged.dat" "${passed[@]}" >"$out/log/merge.log" 2>&1 \
-  || { cat "$out/log/merge.log"; echo "0 passed, 1 failed"; exit 1; }
-verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" \
-  >>"$out/log/merge.log" 2>&1
+# Merge of the passing runs only, one file per block
+data_args=()
+: > "$out/log/merge.log"
+for block in planner polar; do
+  mapfile -t passed < <(awk -v block="$block" -v data="$out/data/" \
+    'NR == FNR { of[$1] = $2; next } $1 == "PASS" && of[$2] == block { print data $2 "_" $3 "_" $4 ".dat" }' \
+    "$out/benches.txt" "$out/runs.txt")
+  if [ "${#passed[@]}" -eq 0 ]; then
+    echo "no passing run of the $block to merge"
+    continue
+  fi
+  verilator_coverage --write "$out/$block.dat" "${passed[@]}" >>"$out/log/merge.log" 2>&1 \
+    || { cat "$out/log/merge.log"; echo "0 passed, 1 failed"; exit 1; }
+  verilator_coverage --annotate "$out/annotated/$block" --annotate-min 1 "$out/$block.dat" \
+    >>"$out/log/merge.log" 2>&1
+  data_args+=(--data "$block=$out/$block.dat")
+done
 
 echo "merge done after $(( $(date +%s) - start )) s"
 
-python3 "$here/report.py" --data "$out/merged.dat" --exclusions "$here/exclusions.txt" \
-  --runs "$out/runs.txt" --builds "$out/builds.txt" --report "$out/report.txt" \
-  --plan "$here/cover_points.list" --tests "$out/tests.list" --run-data "$out/data"
+python3 "$here/report.py" "${data_args[@]}" --benches "$out/benches.txt" \
+  --exclusions "$here/exclusions.txt" --runs "$out/runs.txt" --builds "$out/builds.txt" \
+  --report "$out/report.txt" --plan "$here/cover_points.list" --tests "$out/tests.list" \
+  --run-data "$out/data"
 status=$?
 if [ "$status" -gt 1 ]; then
   echo "coverage report did not complete"

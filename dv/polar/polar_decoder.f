@@ -7,4 +7,5 @@ dv/polar/cal_polar_tb_req.sv
 dv/polar/cal_polar_tb_llr.sv
 dv/polar/cal_polar_tb_rsp.sv
 dv/polar/cal_polar_tb_scoreboard.sv
+dv/polar/cal_polar_coverage.sv
 dv/polar/tb_polar_decoder.sv

@@ -128,6 +128,8 @@ module tb_polar_decoder;
       .unit_clk_en(unit_clk_en)
   );
 
+  cal_polar_coverage u_coverage (.*);
+
   // Checks and verdict
 
   string test_name;

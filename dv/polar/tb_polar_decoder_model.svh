@@ -87,3 +87,17 @@ function automatic void model_expect(tb_job job);
              job.label, rsp_text(expected), rsp_text(searched));
   end
 endfunction
+
+// The model's decode of one size of a job on its own, for tests that build a case from the
+// decode's trace (cal_polar_ref_pkg::ref_trace_min_metric). k returns K of the size.
+function automatic cal_polar_ref_pkg::ref_outcome_t model_decode(tb_job job, int unsigned size,
+                                                                 int limit, output int k);
+  cal_polar_ref_pkg::ref_code_t code;
+  bit [RntiW-1:0] rnti[NumRntis];
+  int chan[MaxN];
+  code = cal_polar_ref_pkg::ref_code(job.req.size_a[size], job.req.al_log2);
+  k = code.k;
+  foreach (rnti[r]) rnti[r] = job.req.rnti[r];
+  cal_polar_ref_pkg::ref_rate_recover(code, job.llrs, chan);
+  return cal_polar_ref_pkg::ref_decode(code, chan, rnti, job.req.rnti_mask[size], limit);
+endfunction

@@ -1164,6 +1164,249 @@ task automatic test_clean_set();
   check(sent > 0, "no codeword read");
 endtask
 
+// A job of several sizes with the DCI at one of them, or noise when dci_size is negative
+function automatic tb_job sizes_job(input int unsigned al_log2, input int unsigned sizes[$],
+                                    input int dci_size, input string label);
+  tb_job job = new();
+  job.req = base_request(al_log2, sizes[0]);
+  job.req.num_sizes = NumSizesW'(sizes.size());
+  foreach (sizes[i]) begin
+    job.req.size_a[i] = AW'(sizes[i]);
+    job.req.rnti_mask[i] = 8'h01;
+  end
+  if (dci_size >= 0) fill_llrs(job, dci_size, 0, 40.0, 4.0);
+  else fill_llrs(job, -1, 0, 0.0, 20.0);
+  finish_job(job, label);
+  if (dci_size >= 0)
+    check(job.expected.status == StatusFound && job.expected.size_index == dci_size, $sformatf(
+          "model does not find %s at size %0d", job.label, dci_size));
+  return job;
+endfunction
+
+// DCI sizes of one job: found at the second and at the last of four, with rate recovery shared
+// by sizes of one N and mode, and redone where they differ
+task automatic test_four_sizes();
+  start_test(300000);
+
+  // One N and mode for every size
+  send(sizes_job(0, '{12, 20, 15, 22}, 3, "AL 1 puncturing, DCI at the last of four"));
+  send(sizes_job(1, '{80, 100, 120, 140}, 1, "AL 2 shortening, DCI at the second of four"));
+  send(sizes_job(3, '{30, 55, 80, 120}, 3, "AL 8, DCI at the last of four"));
+  send(sizes_job(4, '{140, 12, 70, 99}, 1, "AL 16, DCI at the second of four"));
+  send(sizes_job(2, '{25, 50, 75, 100}, -1, "AL 4, noise at four sizes"));
+
+  // Modes that change from size to size, and a skipped size
+  send(sizes_job(0, '{20, 60, 90, 30}, 3, "AL 1 mixed modes and a skipped size, DCI at the last"));
+  send(sizes_job(1, '{40, 100, 50, 80}, 3, "AL 2 mixed modes, DCI at the last of four"));
+  send(sizes_job(1, '{60, 120, 45, 130}, 1, "AL 2 mixed modes, DCI at the second of four"));
+  wait_idle();
+  check_counters();
+endtask
+
+// Ties at the eighth place of the selection. With every soft bit 0 every LLR of the tree is 0
+// and every candidate keeps its parent's metric of 0, so from information bit 3 on all 16
+// candidates tie and the tie rule alone picks the eight kept. AL 1 and 2 use sizes with
+// puncturing, because shortened bits enter with an LLR of 63.
+task automatic test_select_tie();
+  int unsigned sizes[5] = '{20, 40, 60, 90, 140};
+  start_test(300000);
+  for (int unsigned al = 0; al <= MaxLogAl; al++) begin
+    tb_job job = new();
+    cal_polar_ref_pkg::ref_outcome_t outcome;
+    int k;
+    job.req  = base_request(al, sizes[al], 8'hFF);
+    job.llrs = new[llrs_of(al)];
+    foreach (job.llrs[i]) job.llrs[i] = 0;
+    finish_job(job, "zero soft bits");
+    outcome = model_decode(job, 0, 0, k);
+    note($sformatf(
+         "%s: end %0d after information bit %0d of %0d, metric %0d",
+         job.label,
+         outcome.end_kind,
+         outcome.stop_bit,
+         k,
+         outcome.metric
+         ));
+    check(outcome.stop_bit >= 3 && outcome.metric == 0, $sformatf(
+          "model decode of %s ends before a full selection", job.label));
+    send(job);
+  end
+
+  // Small equal magnitudes, where metrics meet often
+  for (int unsigned al = 1; al <= MaxLogAl; al += 2) begin
+    tb_job job = new();
+    job.req = base_request(al, 40, 8'hFF);
+    fill_llrs(job, 0, 0, 1.0, 0.0);
+    finish_job(job, "clean codeword at amplitude 1");
+    send(job);
+  end
+  wait_idle();
+  check_counters();
+endtask
+
+// A signal frame of the sweep as a single-size job, with RNTI 0 the sweep's
+function automatic tb_job sweep_job(input int code_id, input int frame, input real esn0_db,
+                                    input int limit, input string label);
+  tb_job job = new();
+  bit [MaxA-1:0] payload;
+  real llr[];
+  job.req = base_request(code_id == 0 ? 1 : 3, code_id == 0 ? 40 : 140);
+  job.req.rnti[0] = cal_polar_ref_pkg::RefSweepRnti;
+  job.req.metric_limit = LimitW'(limit);
+  cal_polar_ref_pkg::ref_sweep_frame(code_id, frame, 1'b0, esn0_db, payload, job.llrs, llr);
+  finish_job(job, label);
+  return job;
+endfunction
+
+// Metric stops at the winner and during the decode. A noisy frame is picked whose last list
+// holds a failed path below the winner. Then a limit from that path's metric up to one below the
+// winner's lets the decode reach the last bit and refuses the winner, while a limit below the
+// list's lowest metric at the middle bit stops the decode there.
+task automatic test_metric_stops();
+  real esn0_db[2] = '{-1.5, -3.2};
+  start_test(300000);
+  for (int code_id = 0; code_id < 2; code_id++) begin
+    bit picked = 1'b0;
+    for (int frame = 0; frame < 200 && !picked; frame++) begin
+      tb_job job = sweep_job(code_id, frame, esn0_db[code_id], 0, "sweep frame, limit off");
+      cal_polar_ref_pkg::ref_outcome_t outcome;
+      int k;
+      int metric;
+      int last_min;
+      int middle_min;
+      int limits[3];
+      outcome = model_decode(job, 0, 0, k);
+      if (outcome.end_kind != EndFound) continue;
+      metric = outcome.metric;
+      last_min = int'(cal_polar_ref_pkg::ref_trace_min_metric[k-1]);
+      middle_min = int'(cal_polar_ref_pkg::ref_trace_min_metric[k/2]);
+      if (last_min >= metric || middle_min < 2) continue;
+      picked = 1'b1;
+      note($sformatf(
+           "code %0d frame %0d: winner's metric %0d, lowest metric %0d at the middle bit and %0d at the last",
+           code_id,
+           frame,
+           metric,
+           middle_min,
+           last_min
+           ));
+      send(job);
+      limits = '{metric - 1, last_min, middle_min - 1};
+      foreach (limits[i]) begin
+        tb_job limited = sweep_job(
+            code_id,
+            frame,
+            esn0_db[code_id],
+            limits[i],
+            $sformatf(
+                "sweep frame %0d, limit %0d", frame, limits[i])
+        );
+        outcome = model_decode(limited, 0, limits[i], k);
+        if (i < 2)
+          check(outcome.end_kind == EndMetricStop && outcome.stop_bit == k, $sformatf(
+                "%s: model end %0d at bit %0d, expected a metric stop at the winner",
+                limited.label,
+                outcome.end_kind,
+                outcome.stop_bit
+                ));
+        else
+          check(outcome.end_kind == EndMetricStop && outcome.stop_bit <= k / 2, $sformatf(
+                "%s: model end %0d at bit %0d, expected a metric stop by bit %0d",
+                limited.label,
+                outcome.end_kind,
+                outcome.stop_bit,
+                k / 2
+                ));
+        send(limited);
+      end
+    end
+    check(picked, $sformatf("no frame of code %0d with a failed path below the winner", code_id));
+  end
+  wait_idle();
+  check_counters();
+endtask
+
+// Both job buffers taken while a packet is offered. Six worst-case jobs are queued at once, so
+// two packets wait in the job buffers behind the decode and the next is held with its request
+// accepted. A packet once started is read at one beat a cycle.
+task automatic test_job_buffers();
+  int unsigned held;
+  int unsigned longest_hold;
+  int unsigned stalled_in_packet;
+  int unsigned accepted;
+  int unsigned started;
+  bit in_packet;
+  start_test(200000);
+  fork
+    begin : watch
+      forever begin
+        @(posedge clk);
+        if (!rst_n) continue;
+        if (llr_tvalid && !llr_tready && in_packet) stalled_in_packet++;
+        held = (llr_tvalid && !llr_tready && !in_packet && accepted > started) ? held + 1 : 0;
+        if (held > longest_hold) longest_hold = held;
+        if (req_valid && req_ready) accepted++;
+        if (llr_tvalid && llr_tready) begin
+          if (!in_packet) started++;
+          in_packet = !llr_tlast;
+        end
+      end
+    end
+  join_none
+  repeat (6) send(clean_job(4, 140, "queued worst-case job"));
+  wait_idle();
+  disable watch;
+  note($sformatf(
+       "job_buffers: a packet held for up to %0d cycles with its request waiting", longest_hold));
+  check(longest_hold >= 100,
+        "no packet held long with its request waiting, so both job buffers were never taken");
+  check(stalled_in_packet == 0, $sformatf(
+        "llr_tready low in %0d cycles inside a packet", stalled_in_packet));
+  check_counters();
+endtask
+
+// Both response entries held by a sink that takes nothing. Decoding goes on until every buffer
+// is full, then req_ready falls and stays low. Taking the responses releases them in order.
+task automatic test_entries_full();
+  tb_job job;
+  int unsigned refused;
+  bit [31:0] status;
+  bit error;
+  start_test(300000);
+  u_rsp.ready_percent = 0;
+  for (int i = 0; i < 12; i++) begin
+    if (i == 3) begin
+      job = new();
+      job.req = base_request(1, 5);
+      fill_llrs(job, -1, 0, 0.0, 20.0);
+      finish_job(job, "request error under backpressure");
+    end else if (i == 6) begin
+      job = sizes_job(0, '{100, 120}, -1, "every size skipped under backpressure");
+    end else begin
+      job = clean_job($urandom % 2, 12 + $urandom % 60, "job under backpressure");
+    end
+    send(job);
+  end
+  wait (rsp_valid === 1'b1);
+  while (refused < 1000 && cycle - test_start_cycle < 100000) begin
+    @(posedge clk);
+    refused = (req_valid && !req_ready) ? refused + 1 : 0;
+  end
+  check(refused >= 1000, "req_ready does not stay low with every response held");
+  check(u_rsp.received == 0, "a response taken with rsp_ready low");
+  note($sformatf(
+       "entries_full: %0d requests accepted and %0d packets read when the intake stopped",
+       u_req.accepted,
+       u_llr.packets_sent
+       ));
+  apb_read(RegStatus, status, error);
+  check(!error && status[0] == 1'b0 && status[2] == 1'b1, $sformatf(
+        "STATUS 0x%08h with every response held", status));
+  u_rsp.ready_percent = 100;
+  wait_idle();
+  check_counters();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "al_sizes": test_al_sizes();
@@ -1187,6 +1430,11 @@ task automatic run_test(string name);
     "reset_random": test_reset_random();
     "test_mode": test_test_mode();
     "clean_set": test_clean_set();
+    "four_sizes": test_four_sizes();
+    "select_tie": test_select_tie();
+    "metric_stops": test_metric_stops();
+    "job_buffers": test_job_buffers();
+    "entries_full": test_entries_full();
     default: close_test($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -17,27 +17,31 @@ module tb_polar_regs;
   localparam logic [31:0] ExpectedId = 32'h504F4C52;
   localparam logic [31:0] ExpectedBuild = {4'd8, 4'd7, 4'd8, 4'd4, 8'd16, 8'd8};
 
-  logic                   clk;
-  logic                   rst_n;
-  logic    [ApbAddrW-1:0] paddr;
-  logic                   psel;
-  logic                   penable;
-  logic                   pwrite;
-  logic    [        31:0] pwdata;
-  logic    [         3:0] pstrb;
-  logic    [         2:0] pprot;
-  logic    [        31:0] prdata;
-  logic                   pready;
-  logic                   pslverr;
-  events_t                events;
-  logic                   status_idle;
-  logic                   status_core_busy;
-  logic                   status_rsp_pending;
-  logic                   irq;
+  logic                       clk;
+  logic                       rst_n;
+  logic        [ApbAddrW-1:0] paddr;
+  logic                       psel;
+  logic                       penable;
+  logic                       pwrite;
+  logic        [        31:0] pwdata;
+  logic        [         3:0] pstrb;
+  logic        [         2:0] pprot;
+  logic        [        31:0] prdata;
+  logic                       pready;
+  logic                       pslverr;
+  events_t                    events;
+  logic                       status_idle;
+  logic                       status_core_busy;
+  logic                       status_rsp_pending;
+  logic                       irq;
 
-  int                     checks;
-  int                     failures;
-  string                  test;
+  int                         checks;
+  int                         failures;
+  string                      test;
+  int unsigned                cycles_out_of_reset;
+  int unsigned                timing_errors;
+  int unsigned                handovers;
+  bit                         completed;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -71,10 +75,15 @@ module tb_polar_regs;
     end
   endtask
 
-  // One APB access, setup then access phase. The events given are driven in the access phase.
+  // One APB access, setup then access phase, with events driven in either phase. The caller starts
+  // just after a rising edge, and a following call starts the next setup phase at once, so calls
+  // in a row make back-to-back transfers. The access phase lasts until pready, sampled at the
+  // rising edge that ends it.
+  int unsigned wait_states;
+
   task automatic access (input logic write, input logic [11:0] address, input logic [31:0] data,
                          input events_t access_events, output logic [31:0] read_data,
-                         output logic error);
+                         output logic error, input events_t setup_events = '0);
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -82,14 +91,19 @@ module tb_polar_regs;
     pwdata  <= data;
     pstrb   <= 4'($urandom());
     pprot   <= 3'($urandom());
+    events  <= setup_events;
     @(posedge clk);
     penable <= 1'b1;
     events  <= access_events;
-    #1;
-    check(pready === 1'b1, $sformatf("pready low in the access phase at %h", address));
+    wait_states = 0;
+    forever begin
+      @(posedge clk);
+      if (pready === 1'b1 || wait_states > 4) break;
+      wait_states++;
+    end
+    check(pready === 1'b1, $sformatf("access to %h not completed", address));
     read_data = prdata;
     error = pslverr;
-    @(posedge clk);
     psel    <= 1'b0;
     penable <= 1'b0;
     events  <= '0;
@@ -250,7 +264,7 @@ module tb_polar_regs;
       read_expect(AddrJobs + 12'(4 * index), 32'd0, 1'b0);
     end
 
-    // Reads during events see the counter of the access cycle
+    // Reads after a run of events
     pulse(all_events(1), 7);
     read_expect(AddrJobs, 32'd7, 1'b0);
     read_expect(AddrSizesSkipped, 32'd7, 1'b0);
@@ -308,6 +322,152 @@ module tb_polar_regs;
     end
   endtask
 
+  // Transfers with no idle cycle between them. A read returns the register as it stood in its
+  // setup cycle: events up to the cycle before it are counted, events in its setup or access
+  // cycle are left for the next read, and a write that completed just before is seen.
+  task automatic test_back_to_back();
+    logic [31:0] value;
+    logic error;
+    events_t job_only;
+    events_t error_only;
+    job_only = '0;
+    job_only.job = 1'b1;
+    error_only = '0;
+    error_only.req_error = 1'b1;
+
+    // Write then read of the same register
+    write_expect(AddrIrqEnable, 32'h2, 1'b0);
+    read_expect(AddrIrqEnable, 32'h2, 1'b0);
+    pulse(all_events(2), 3);
+    read_expect(AddrJobs, 32'd3, 1'b0);
+    write_expect(AddrJobs, 32'hFFFF_FFFF, 1'b0);
+    read_expect(AddrJobs, 32'd0, 1'b0);
+
+    // Read then read of two registers, and an unlisted address among them
+    read_expect(AddrId, ExpectedId, 1'b0);
+    read_expect(AddrBuild, ExpectedBuild, 1'b0);
+    read_expect(12'h014, 32'h0, 1'b1);
+    read_expect(AddrIdDiscards, 32'd3, 1'b0);
+    write_expect(12'h044, 32'hFFFF_FFFF, 1'b1);
+    read_expect(AddrSizesSkipped, 32'd6, 1'b0);
+    write_expect(AddrBuild, 32'h0, 1'b1);
+    read_expect(AddrBuild, ExpectedBuild, 1'b0);
+
+    // Read, write and read of IRQ_ENABLE
+    read_expect(AddrIrqEnable, 32'h2, 1'b0);
+    write_expect(AddrIrqEnable, 32'h1, 1'b0);
+    read_expect(AddrIrqEnable, 32'h1, 1'b0);
+    write_expect(AddrIrqEnable, 32'h0, 1'b0);
+
+    // Counter reads while its event occurs. The event of the first read's access cycle is seen
+    // by the second read, whose own setup and access events are seen by the third.
+    write_expect(AddrJobs, 32'h0, 1'b0);
+    access (1'b0, AddrJobs, '0, job_only, value, error);
+    check(value === 32'd0 && !error, $sformatf("JOBS %h with an event in its access cycle", value));
+    access (1'b0, AddrJobs, '0, job_only, value, error, job_only);
+    check(value === 32'd1 && !error, $sformatf(
+          "JOBS %h after an event in the previous access cycle", value));
+    read_expect(AddrJobs, 32'd3, 1'b0);
+    read_expect(AddrJobs, 32'd3, 1'b0);
+
+    // IRQ_STATUS likewise, and an event in the setup cycle of a write that clears the bit
+    write_expect(AddrIrqStatus, 32'h3, 1'b0);
+    access (1'b0, AddrIrqStatus, '0, '0, value, error, error_only);
+    check(value === 32'h0 && !error, $sformatf(
+          "IRQ_STATUS %h with an event in its setup cycle", value));
+    read_expect(AddrIrqStatus, 32'h1, 1'b0);
+    access (1'b1, AddrIrqStatus, 32'h1, '0, value, error, error_only);
+    read_expect(AddrIrqStatus, 32'h0, 1'b0);
+
+    // STATUS is sampled in the setup cycle
+    fork
+      access (1'b0, AddrStatus, '0, '0, value, error);
+      begin
+        @(posedge clk);
+        status_idle <= 1'b0;
+        status_core_busy <= 1'b1;
+      end
+    join
+    check(value === 32'h1 && !error, $sformatf("STATUS %h, changed in its access cycle", value));
+    read_expect(AddrStatus, 32'h2, 1'b0);
+    status_idle <= 1'b1;
+    status_core_busy <= 1'b0;
+    read_expect(AddrStatus, 32'h1, 1'b0);
+    check(handovers >= 20, $sformatf("%0d back-to-back transfers", handovers));
+  endtask
+
+  // Transfers in the first cycle after reset. A setup cycle there is served at once and returns
+  // the reset value. A transfer held through the reset, whose access phase reaches that cycle,
+  // waits there for one cycle and then completes. Each reset falls in a back-to-back stream, in
+  // a setup cycle, in an access cycle or before the transfer starts.
+  task automatic test_first_cycle();
+    logic [31:0] value;
+    logic error;
+    for (int round = 0; round < 8; round++) begin
+      bit held = round >= 4;
+      bit write = round[0];
+      pulse(all_events(1), 2);
+      write_expect(AddrIrqEnable, 32'h3, 1'b0);
+      read_expect(AddrJobs, 32'd2, 1'b0);
+
+      // A write of 1 or a read of IRQ_ENABLE, cut by a reset at a random point of a cycle
+      if (round >= 6) begin
+        #(1 + $urandom % 8);
+        rst_n <= 1'b0;
+        @(posedge clk);
+      end
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= write;
+      paddr   <= AddrIrqEnable;
+      pwdata  <= 32'h1;
+      if (round >= 2) begin
+        @(posedge clk);
+        penable <= 1'b1;
+      end
+      if (round < 6) begin
+        #(1 + $urandom % 8);
+        rst_n <= 1'b0;
+      end
+      @(posedge clk);
+
+      if (!held) begin
+        psel    <= 1'b0;
+        penable <= 1'b0;
+        repeat (1 + $urandom % 3) @(posedge clk);
+        rst_n <= 1'b1;
+        read_expect(write ? AddrJobs : AddrIrqEnable, 32'h0, 1'b0);
+        check(wait_states == 0, "wait state on a transfer set up in the first cycle after reset");
+      end else begin
+        penable <= 1'b1;
+        repeat ($urandom % 3) @(posedge clk);
+        rst_n <= 1'b1;
+        wait_states = 0;
+        forever begin
+          @(posedge clk);
+          if (pready === 1'b1 || wait_states > 4) break;
+          wait_states++;
+        end
+        check(wait_states == 1 && prdata === 32'h0 && pslverr === 1'b0, $sformatf(
+              "%s held through reset: %0d wait states, prdata %h pslverr %b",
+              write ? "write" : "read",
+              wait_states,
+              prdata,
+              pslverr
+              ));
+        psel    <= 1'b0;
+        penable <= 1'b0;
+      end
+
+      // The next transfers follow at once
+      read_expect(AddrIrqEnable, (held && write) ? 32'h1 : 32'h0, 1'b0);
+      write_expect(AddrIrqEnable, 32'h2, 1'b0);
+      read_expect(AddrIrqEnable, 32'h2, 1'b0);
+      read_expect(AddrIdDiscards, 32'h0, 1'b0);
+      write_expect(AddrJobs, 32'h0, 1'b0);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "access";
     checks = 0;
@@ -331,6 +491,8 @@ module tb_polar_regs;
       "events": test_events();
       "saturate": test_saturate();
       "reset": test_reset();
+      "back_to_back": test_back_to_back();
+      "first_cycle": test_first_cycle();
       default: begin
         failures++;
         $error("unknown test %s", test);
@@ -342,7 +504,36 @@ module tb_polar_regs;
     $finish;
   end
 
-  // Every access completes in its access phase
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready);
+  // Register timing, checked in every cycle. pready is high in the access cycle of a transfer,
+  // except that an access phase reaching the first cycle after reset waits there for one cycle.
+  // prdata and pslverr are 0 outside the cycle that completes a transfer, and prdata is 0 on a
+  // write and on an error.
+  bit reset_seen;
+
+  always @(posedge clk) begin
+    bit expect_ready;
+    bit completing;
+    cycles_out_of_reset = !rst_n ? 0 : cycles_out_of_reset < 8 ? cycles_out_of_reset + 1 : 8;
+    expect_ready = psel && penable && cycles_out_of_reset >= 2;
+    completing = psel && penable && pready;
+    if (reset_seen && (pready !== expect_ready ||
+        ((!completing || pwrite || pslverr) && prdata !== '0) ||
+        (!completing && pslverr !== 1'b0))) begin
+      timing_errors++;
+      check(1'b0, $sformatf(
+            "psel %b penable %b pwrite %b %0d cycles after reset: pready %b prdata %h pslverr %b",
+            psel,
+            penable,
+            pwrite,
+            cycles_out_of_reset,
+            pready,
+            prdata,
+            pslverr
+            ));
+    end
+    if (completed && psel && !penable) handovers++;
+    completed = completing;
+    if (!rst_n) reset_seen = 1'b1;
+  end
 
 endmodule

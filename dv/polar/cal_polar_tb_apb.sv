@@ -17,9 +17,12 @@ module cal_polar_tb_apb (
 );
 
   bit busy;
+  bit hold_through_reset;
   int unsigned accesses;
   int unsigned wait_states;
   int unsigned aborted;
+  int unsigned handovers;
+  int unsigned timing_errors;
   longint unsigned access_time;
 
   initial begin
@@ -32,8 +35,17 @@ module cal_polar_tb_apb (
     pprot = '0;
   end
 
-  // The caller starts right after a rising edge, so the setup phase fills the current cycle.
-  // pstrb and pprot are random, since the decoder ignores both.
+  // Cycles since the reset pin rose, counted at each rising edge. The synchronized reset rises
+  // at the second edge, so the first cycle after reset ends at the third.
+  localparam int unsigned FirstCycle = 3;
+  int unsigned cycles_out_of_reset;
+  bit reset_seen;
+  bit completed;
+
+  // The caller starts right after a rising edge, so the setup phase fills the current cycle, and
+  // a call made as the last one returns starts the next setup phase at once. pstrb and pprot are
+  // random, since the decoder ignores both. A reset drops the transfer unless hold_through_reset
+  // is set, which keeps it until pready.
   task automatic access (input bit write, input bit [cal_polar_pkg::ApbAddrW-1:0] addr,
                          input bit [31:0] wdata, output bit [31:0] rdata, output bit error,
                          output bit done);
@@ -58,25 +70,55 @@ module cal_polar_tb_apb (
     penable <= 1'b1;
     forever begin
       @(posedge clk);
-      if (!rst_n) begin
+      if (!rst_n && !hold_through_reset) begin
         aborted++;
         break;
       end
-      if (pready) begin
+      if (pready && rst_n) begin
         rdata = prdata;
         error = pslverr;
         done = 1'b1;
         access_time = $time;
         break;
       end
-      waited++;
-      wait_states++;
-      if (waited > 64) break;
+      if (rst_n && waited++ > 64) break;
     end
     psel <= 1'b0;
     penable <= 1'b0;
     accesses++;
     busy = 1'b0;
   endtask
+
+  // Register timing of the specification, in every cycle after the first reset. pready is high
+  // in each access cycle outside reset, except that an access phase reaching the first cycle
+  // after reset waits there for one cycle. prdata and pslverr are 0 outside the completing cycle,
+  // and prdata is 0 on a write and on an error.
+  always @(posedge clk) begin
+    bit expect_ready;
+    bit completing;
+    cycles_out_of_reset = !rst_n ? 0 : cycles_out_of_reset < 8 ? cycles_out_of_reset + 1 : 8;
+    expect_ready = psel && penable && cycles_out_of_reset > FirstCycle;
+    completing = psel && penable && pready;
+    if (reset_seen &&
+        (pready !== expect_ready || ((!completing || pwrite || pslverr) && prdata !== '0) ||
+         (!completing && pslverr !== 1'b0))) begin
+      if (timing_errors++ < 4)
+        $display(
+            "[%0t] APB: psel %b penable %b pwrite %b, %0d cycles after reset: pready %b prdata %h pslverr %b",
+            $time,
+            psel,
+            penable,
+            pwrite,
+            cycles_out_of_reset,
+            pready,
+            prdata,
+            pslverr
+        );
+    end
+    if (psel && penable && !pready && cycles_out_of_reset >= FirstCycle) wait_states++;
+    if (completed && psel && !penable) handovers++;
+    completed = completing;
+    if (!rst_n) reset_seen = 1'b1;
+  end
 
 endmodule

@@ -141,6 +141,7 @@ module tb_polar_decoder;
   int unsigned idle_errors;
   int unsigned status_idle_reads;
   longint unsigned outstanding;
+  bit busy_at_setup;
   longint unsigned accept_stamps[$];
   longint unsigned irq_cleared_at[NumIrqs];
   bit trace;
@@ -191,7 +192,8 @@ module tb_polar_decoder;
           "ready or pready high in %0d reset cycles", reset_port_errors));
     check(unknown_port_errors == 0, $sformatf(
           "%0d cycles with unknown control outputs", unknown_port_errors));
-    check(u_apb.wait_states == 0, $sformatf("%0d APB wait states", u_apb.wait_states));
+    check(u_apb.timing_errors == 0, $sformatf(
+          "%0d cycles against the register timing", u_apb.timing_errors));
     check(irq_errors == 0, $sformatf("irq wrong in %0d cycles", irq_errors));
     check(idle_errors == 0, $sformatf(
           "STATUS.idle read 1 with requests unanswered %0d times", idle_errors));
@@ -232,8 +234,9 @@ module tb_polar_decoder;
   // Interrupt and STATUS.idle seen from the ports. An error event comes no earlier than the
   // acceptance of its request, so an error response whose request was accepted after the last
   // W1C write of its bit shows that bit set. irq must be high while such a bit is enabled and low
-  // while no bit is enabled. A STATUS read with idle set must find every accepted request
-  // answered, counting a response taken in the same cycle as answered.
+  // while no bit is enabled. STATUS is sampled in the setup cycle of its read, so a read with idle
+  // set must find every request accepted before that cycle answered, counting a response taken in
+  // it as answered.
 
   function automatic void watch_irq_and_idle();
     bit taken;
@@ -241,6 +244,7 @@ module tb_polar_decoder;
       irq_enable_shadow = '0;
       irq_known_set = '0;
       outstanding = 0;
+      busy_at_setup = 1'b0;
       accept_stamps.delete();
       return;
     end
@@ -256,9 +260,10 @@ module tb_polar_decoder;
              ));
     end
     taken = rsp_valid && rsp_ready;
+    if (psel && !penable) busy_at_setup = outstanding > (taken ? 1 : 0);
     if (psel && penable && pready && !pwrite && !pslverr && paddr == RegStatus && prdata[0]) begin
       status_idle_reads++;
-      if (outstanding > (taken ? 1 : 0)) idle_errors++;
+      if (busy_at_setup) idle_errors++;
     end
     if (taken) begin
       longint unsigned accepted_at = accept_stamps.size() != 0 ? accept_stamps.pop_front() : 0;

@@ -379,6 +379,53 @@ task automatic test_reset_first_cycle();
     wait_idle();
     check_counters();
   end
+
+  // A read of IRQ_ENABLE kept through a reset, set up in reset or cut by it in its access phase.
+  // The first cycle after reset is a wait state, and the read completes in the second with the
+  // reset value.
+  for (int round = 0; round < 2; round++) begin
+    int unsigned wait_states;
+    expect_write_ok(RegIrqEnable, 32'h3, "IRQ_ENABLE");
+    u_apb.hold_through_reset = 1'b1;
+    wait_states = u_apb.wait_states;
+    done = 1'b0;
+    if (round == 0) begin
+      #(real'($urandom % 2000) / 1000.0 + 0.1);
+      rst_n = 1'b0;
+      @(posedge clk);
+      fork
+        u_apb.access(1'b0, RegIrqEnable, 32'd0, data, error, done);
+      join_none
+      repeat (2) @(posedge clk);
+    end else begin
+      fork
+        u_apb.access(1'b0, RegIrqEnable, 32'd0, data, error, done);
+      join_none
+      @(posedge clk);
+      #(real'($urandom % 2000) / 1000.0 + 0.1);
+      rst_n = 1'b0;
+      repeat (2) @(posedge clk);
+    end
+    #0.2;
+    rst_n = 1'b1;
+    u_sb.flush();
+    repeat (3) @(posedge clk);
+    #0.1;
+    check(!done, "read kept through reset completed in the first cycle after it");
+    @(posedge clk);
+    #0.1;
+    check(done && !error && data == 0 && u_apb.wait_states == wait_states + 1, $sformatf(
+          "IRQ_ENABLE read kept through reset: 0x%08h, done %0d, pslverr %0d, %0d wait states",
+          data,
+          done,
+          error,
+          u_apb.wait_states - wait_states
+          ));
+    u_apb.hold_through_reset = 1'b0;
+    send(clean_job(round, 50, "job after a read kept through reset"));
+    wait_idle();
+    check_counters();
+  end
 endtask
 
 // Register map, interrupts and counter clearing
@@ -560,6 +607,8 @@ task automatic test_registers();
   end
   clear_counters();
   check_counters();
+  note($sformatf("registers: %0d transfers right behind another", u_apb.handovers));
+  check(u_apb.handovers != 0, "no back-to-back APB transfers");
 endtask
 
 // Metric limit below and at a winner's metric, and a metric at saturation
@@ -1079,6 +1128,7 @@ task automatic test_reset_random();
     if ($urandom % 25 == 0) begin
       repeat ($urandom % 1500) @(posedge clk);
       reset_dut(1 + $urandom % 6, 1'b1);
+      expect_read(RegCntJobs, 0, "JOBS read in the first cycle after a reset");
       resets++;
     end
   end

@@ -3,8 +3,9 @@ Polar decoder test plan
 
 The decoder is verified at the top level by ``tb_polar_decoder``, a module-based testbench that
 drives ``cal_polar_decoder`` through its ports only. Its tests are the ``polar_decoder`` lines of
-``dv/polar/tests.list``. The core has its own bench (``polar_core`` in
-``dv/polar/unit_tests.list``), which this page does not describe.
+``dv/polar/tests.list``. The registers have a bench of their own (``polar_regs`` in
+``dv/polar/unit_tests.list``), described after the cover points. The core has its own bench
+(``polar_core``), which this page does not describe.
 
 Every expected value comes from the reference model ``cal_polar_ref_pkg``, which is written from
 the interface specification, or from the specification directly. The model's ``ref_job`` gives
@@ -33,7 +34,8 @@ Testbench
    * - ``cal_polar_tb_pkg.sv``
      - Job record, packet builder with the LLR faults, Gaussian noise
    * - ``cal_polar_tb_apb.sv``
-     - APB4 manager, random ``pstrb`` and ``pprot``
+     - APB4 manager, random ``pstrb`` and ``pprot``, and the register timing monitor. A transfer
+       can be kept through a reset.
    * - ``cal_polar_tb_req.sv``
      - Request driver with random gaps
    * - ``cal_polar_tb_llr.sv``
@@ -54,13 +56,16 @@ These rules are checked in every test:
 - a response holds, with ``rsp`` stable, until ``rsp_ready`` is seen;
 - while ``rst_n`` is low, ``req_ready``, ``llr_tready``, ``rsp_valid`` and ``pready`` are low;
 - after the first reset no control output is unknown;
-- every APB access completes in its access phase;
+- ``pready`` is high in every access cycle outside reset and low in every other cycle, except
+  that an access phase that reaches the first cycle after reset waits there for one cycle, and
+  ``prdata`` and ``pslverr`` are 0 outside the cycle that completes a transfer (``prdata`` also
+  on a write and on an error);
 - no response arrives with no job waiting, and none is missing at the end;
 - ``irq`` is low while ``IRQ_ENABLE`` is 0, and high while an enabled ``IRQ_STATUS`` bit is known
   to be set, which is the case after an error response whose request was accepted no earlier
   than the last write clearing that bit;
-- a read of ``STATUS`` with idle set finds every accepted request answered, a response taken in
-  the same cycle counting as answered.
+- a read of ``STATUS`` with idle set finds every request accepted before its setup cycle
+  answered, a response taken in that cycle counting as answered.
 
 Every test starts with a reset and runs under a cycle watchdog that fails it (``+WATCHDOG=``
 overrides the bound). The DUT starts from a random state (``SIM_RANDOM_START``), so the power-on
@@ -136,12 +141,15 @@ Tests
      - Reset 200 cycles into an AL 16 decode. No response may follow for it, then ten jobs.
    * - ``reset_first_cycle``
      - Three times: a request offered so that the first cycle after the synchronized reset takes
-       it, and an APB read of ``ID`` whose setup phase is that cycle.
+       it, and an APB read of ``ID`` whose setup phase is that cycle. Then twice a read of
+       ``IRQ_ENABLE`` kept through a reset, set up in reset and cut in its access phase. It must
+       wait one cycle in the first cycle after reset and read 0 in the second.
    * - ``registers``
      - ``ID``, ``BUILD``, reset values, ``pslverr`` on read-only and unlisted addresses,
        ``IRQ_ENABLE`` width, W1C of ``IRQ_STATUS`` and ``irq`` with each enable, counters and
        clear by write, ``STATUS`` with a response held, and writes of ``IRQ_STATUS`` and ``JOBS``
-       swept across the acceptance of a request error (see below).
+       swept across the acceptance of a request error (see below). Transfers run back to back
+       wherever the test issues them in a row, and some must.
    * - ``metric_limit``
      - Limit just below and at the winner's metric of a codeword with 1, 3 and 8 inverted low
        code bits (not found, then found), and codewords whose metric reaches 3,906, 4,032 and,
@@ -154,13 +162,40 @@ Tests
        outside reset.
    * - ``reset_random``
      - Random jobs as in ``random``, with a reset of 1 to 6 cycles after about one job in 25, at
-       a random cycle up to 1,500 cycles later. The sources are reset with the decoder. Ten clean
-       jobs follow the last reset and must all decode.
+       a random cycle up to 1,500 cycles later. The sources are reset with the decoder, and a read
+       of ``JOBS`` set up in the first cycle after each reset must return 0. Ten clean jobs follow
+       the last reset and must all decode.
    * - ``clean_set``
      - The 589 clean codewords of ``dv/polar/tests/cases/clean_codewords.txt``, made by an
        independent implementation of the chain, sent at amplitude 40 under a random RNTI slot
        among random RNTIs. Every response must carry the file's payload and that slot, which ties
        the decoder to the independent encoder and not only to the model.
+   * - ``four_sizes``
+     - Jobs of four sizes. The DCI is at the last size at AL 1 (every size punctured) and AL 8,
+       and at the second at AL 2 (every size shortened) and AL 16, so rate recovery serves every
+       size of the job. At AL 1 and 2 the DCI is also at the last or second size behind sizes of
+       another mode, and one AL 1 size is skipped. An AL 4 job of noise decodes all four sizes.
+   * - ``select_tie``
+     - Jobs of zero soft bits at every AL (punctured sizes at AL 1 and 2), in which every LLR of
+       the tree and every metric is 0. From information bit 3 on, all 16 candidates tie and the
+       kept eight are the first eight by candidate index. The model must reach information bit 3
+       before its CRC stop. Clean codewords at amplitude 1 at AL 2 and 8 follow.
+   * - ``metric_stops``
+     - For each sweep code, the first signal frame (at -1.5 dB for A = 40 and -3.2 dB for
+       A = 140) that is found and whose last list holds a failed path with a lower metric than
+       the winner. It is sent with the limit off, with the limit one below the winner's metric and
+       at that failed path's metric (the model must stop at the winner, after the last bit), and
+       with the limit one below the lowest metric of the list at the middle information bit (the
+       model must stop by that bit). The lowest metrics come from the model's trace.
+   * - ``job_buffers``
+     - Six AL 16 jobs queued at once. A packet must be held, with its request accepted and
+       waiting, for at least 100 cycles in a row, which by the specification means that both job
+       buffers are taken. ``llr_tready`` must not fall inside a packet.
+   * - ``entries_full``
+     - Twelve short jobs, a request error and a job with every size skipped among them, with
+       ``rsp_ready`` low. ``req_ready`` must stay low for 1,000 cycles, no response may be taken,
+       and ``STATUS`` must read not idle with a response valid. Then the sink takes everything in
+       order.
    * - ``target1``
      - Target 1 of the plan, below.
    * - ``random``
@@ -238,44 +273,134 @@ the acceptance share a cycle.
 Cover points
 ------------
 
+Each point has the test meant to reach it, named first, and other tests that reach it as well.
+Where the designers put a cover property on the state in the RTL, its label is given, and the
+first test named is the one that must hit it.
+
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 32 24 44
 
    * - Point
-     - Test that reaches it
-   * - CRC stop
-     - ``noise_only``, ``random``, ``search`` (DCI at the second size)
-   * - Metric stop before the last bit
-     - ``metric_limit`` (limit 2,047 at saturation), ``early_stop``, ``random``
-   * - Metric stop at the winner
-     - ``metric_limit`` (limit just below the winner's metric)
-   * - Repetition, puncturing and shortening
-     - ``al_sizes`` (AL 8 and 16, AL 4 and AL 1 at A = 23, AL 1 at A = 24 and AL 2 at A = 71)
+     - RTL label
+     - Tests that reach it
+   * - Every AL
+     -
+     - ``al_sizes``, ``select_tie``, ``random``
+   * - Repetition
+     - ``cov_mode_repetition``
+     - ``al_sizes`` (AL 8 and 16), ``four_sizes``
+   * - Puncturing
+     - ``cov_mode_puncturing``
+     - ``al_sizes`` (AL 4, AL 1 at A = 23), ``four_sizes``
+   * - Shortening
+     - ``cov_mode_shortening``
+     - ``al_sizes`` (AL 1 at A = 24, AL 2 at A = 71), ``four_sizes``
    * - K = E
+     -
      - ``al_sizes`` (AL 1, A = 84)
+   * - CRC stop
+     - ``cov_crc_stop``
+     - ``search`` (DCI at the second size), ``noise_only``, ``random``
+   * - Metric stop before the last bit
+     - ``cov_metric_stop_run``
+     - ``metric_stops`` (limit below the middle bit's lowest metric), ``metric_limit`` (limit
+       2,047 at saturation), ``early_stop``, ``random``
+   * - Metric stop at the winner, after the last bit
+     - ``cov_metric_stop_winner``
+     - ``metric_stops`` (limit between a failed path's metric and the winner's)
    * - A size skipped
-     - ``al_sizes``, ``search``, ``order``, ``random``
-   * - A found second size
-     - ``search``, ``random``
-   * - A tie in selection
-     - ``metric_limit`` (66 and 90 inverted bits, every candidate at 4,095)
+     - ``cov_size_skipped``
+     - ``search``, ``al_sizes``, ``four_sizes``, ``order``, ``random``
+   * - A DCI found at the second size
+     - ``cov_found_second_size``
+     - ``four_sizes``, ``search``, ``random``
+   * - A DCI found at the last of four sizes
+     - ``cov_found_last_of_four``
+     - ``four_sizes``
+   * - Rate recovery reused across the sizes of a job
+     - ``cov_rate_reused``
+     - ``four_sizes``
+   * - A tie at the eighth place of the selection
+     - ``cov_select_tie_last``
+     - ``select_tie``, ``metric_limit`` (66 and 90 inverted bits, every candidate at 4,095)
+   * - A saturated metric
+     - ``cov_metric_saturated``
+     - ``metric_limit``
    * - Lowest of equal RNTIs
+     -
      - ``search``, ``random``
-   * - Each request error
-     - ``req_errors``, ``random``
-   * - Each LLR error
-     - ``llr_errors``, ``random``
+   * - Request error: AL, number of sizes, A, empty mask
+     - ``cov_req_error_al``, ``cov_req_error_sizes``, ``cov_req_error_a``, ``cov_req_error_mask``
+     - ``req_errors`` (each rule alone), ``random``
+   * - LLR error: beat count, ``tkeep``
+     - ``cov_llr_error_beats``, ``cov_llr_error_keep``
+     - ``llr_errors`` (each rule alone), ``random``
    * - Packet discarded by id
+     - ``cov_id_discard``
      - ``pairing``, ``reset_packet``, ``reset_request``, ``random``
    * - Packet ahead of its request
+     -
      - ``pairing``, ``reset_packet``
-   * - Response held with jobs behind it
-     - ``order``, ``registers``, ``random``
-   * - Reset in mid-packet, with a request waiting, in mid-decode
-     - ``reset_packet``, ``reset_request``, ``reset_decode``, ``reset_random``
+   * - Both job buffers taken, with ``llr_tready`` low
+     - ``cov_job_buffers_full``
+     - ``job_buffers``
+   * - Both response entries full under backpressure
+     - ``cov_entries_full``
+     - ``entries_full``
+   * - Reset in mid-packet
+     -
+     - ``reset_packet``, ``reset_random``
+   * - Reset with a request waiting
+     -
+     - ``reset_request``, ``reset_random``
+   * - Reset in mid-decode
+     -
+     - ``reset_decode``, ``reset_random``
    * - Transfers in the first cycle after reset
+     -
+     - ``reset_first_cycle``, ``reset_random``
+   * - An APB transfer kept through reset
+     -
      - ``reset_first_cycle``
+
+Register bench
+--------------
+
+``tb_polar_regs`` drives ``cal_polar_regs`` alone, with the event record and the status inputs as
+the decoder's units would drive them. Its APB task starts the next setup phase in the cycle after
+a completing one, so accesses issued in a row run back to back. A monitor checks the register
+timing of the specification in every cycle after the first reset, as the top-level monitor does,
+with the register's reset input standing for the synchronized reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it does
+   * - ``access``
+     - ``ID``, ``BUILD``, ``STATUS``, reset values, unlisted and unaligned addresses, writes to
+       read-only registers and the two bits of ``IRQ_ENABLE``
+   * - ``events``
+     - Counting, the level interrupt, and writes that meet an event in their access cycle
+   * - ``saturate``
+     - Counters preset near the top through the hierarchy, then saturation and clearing
+   * - ``reset``
+     - Reset in an access phase with events during reset, then an access in the first cycle
+   * - ``back_to_back``
+     - Write then read of ``IRQ_ENABLE`` and of ``JOBS``, reads of two registers with an unlisted
+       address and a read-only write among them, read, write and read of ``IRQ_ENABLE``, and
+       reads of ``JOBS`` and ``IRQ_STATUS`` with events in the setup or access cycle of the read
+       before or of the read itself. A read must count the events up to the cycle before its
+       setup cycle and no later one. ``STATUS`` changed in an access cycle must read its old
+       value. At least 20 transfers must follow another with no idle cycle.
+   * - ``first_cycle``
+     - Eight resets in a stream of back-to-back transfers, at a random point of a setup cycle, of
+       an access cycle, or before a transfer. In the first four the transfer is dropped and the
+       next one is set up in the first cycle after reset, with no wait state, reading 0 from
+       ``IRQ_ENABLE`` or ``JOBS``. In the last four the transfer is kept through the reset, waits
+       exactly one cycle and completes. A kept write of ``IRQ_ENABLE`` must take effect.
 
 Fixed-point loss and early stop
 -------------------------------

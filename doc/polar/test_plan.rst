@@ -54,7 +54,9 @@ or counter clear. Packets discarded by id are added by the test that sends them.
 These rules are checked in every test:
 
 - a response holds, with ``rsp`` stable, until ``rsp_ready`` is seen;
-- while ``rst_n`` is low, ``req_ready``, ``llr_tready``, ``rsp_valid`` and ``pready`` are low;
+- while ``rst_n`` or its synchronized copy is low, ``req_ready``, ``llr_tready``, ``rsp_valid`` and
+  ``pready`` are low (the synchronized copy rises at the second rising edge after the pin, or
+  with the pin in test mode);
 - after the first reset no control output is unknown;
 - ``pready`` is high in every access cycle outside reset and low in every other cycle, except
   that an access phase that reaches the first cycle after reset waits there for one cycle, and

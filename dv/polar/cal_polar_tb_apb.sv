@@ -4,6 +4,7 @@
 module cal_polar_tb_apb (
     input  logic                               clk,
     input  logic                               rst_n,
+    input  logic                               test_mode,
     output logic [cal_polar_pkg::ApbAddrW-1:0] paddr,
     output logic                               psel,
     output logic                               penable,
@@ -36,8 +37,9 @@ module cal_polar_tb_apb (
   end
 
   // Cycles since the reset pin rose, counted at each rising edge. The synchronized reset rises
-  // at the second edge, so the first cycle after reset ends at the third.
-  localparam int unsigned FirstCycle = 3;
+  // at the second edge, so the first cycle after reset ends at the third. Test mode takes the
+  // reset from the pin.
+  int unsigned first_cycle;
   int unsigned cycles_out_of_reset;
   bit reset_seen;
   bit completed;
@@ -97,7 +99,8 @@ module cal_polar_tb_apb (
     bit expect_ready;
     bit completing;
     cycles_out_of_reset = !rst_n ? 0 : cycles_out_of_reset < 8 ? cycles_out_of_reset + 1 : 8;
-    expect_ready = psel && penable && cycles_out_of_reset > FirstCycle;
+    first_cycle = test_mode ? 1 : 3;
+    expect_ready = psel && penable && cycles_out_of_reset > first_cycle;
     completing = psel && penable && pready;
     if (reset_seen &&
         (pready !== expect_ready || ((!completing || pwrite || pslverr) && prdata !== '0) ||
@@ -115,7 +118,7 @@ module cal_polar_tb_apb (
             pslverr
         );
     end
-    if (psel && penable && !pready && cycles_out_of_reset >= FirstCycle) wait_states++;
+    if (psel && penable && !pready && cycles_out_of_reset >= first_cycle) wait_states++;
     if (completed && psel && !penable) handovers++;
     completed = completing;
     if (!rst_n) reset_seen = 1'b1;

@@ -74,18 +74,19 @@ module tb_polar_decoder;
   // Bus-functional models
 
   cal_polar_tb_apb u_apb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .paddr  (paddr),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
+      .paddr    (paddr),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .pprot    (pprot),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr)
   );
 
   cal_polar_tb_req u_req (
@@ -189,7 +190,7 @@ module tb_polar_decoder;
     check(u_rsp.unknown_errors == 0, $sformatf(
           "%0d cycles with an unknown response", u_rsp.unknown_errors));
     check(reset_port_errors == 0, $sformatf(
-          "ready or pready high in %0d reset cycles", reset_port_errors));
+          "ready, rsp_valid or pready high in %0d reset cycles", reset_port_errors));
     check(unknown_port_errors == 0, $sformatf(
           "%0d cycles with unknown control outputs", unknown_port_errors));
     check(u_apb.timing_errors == 0, $sformatf(
@@ -207,12 +208,17 @@ module tb_polar_decoder;
     $finish;
   endfunction
 
-  // Port rules in and out of reset
+  // Port rules in and out of reset. The synchronized reset rises at the second rising edge after
+  // the pin, and the ports hold their reset values until then. Test mode takes the pin itself.
+
+  int unsigned cycles_out_of_reset;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen = 1'b1;
-      if (req_ready !== 1'b0 || llr_tready !== 1'b0 || pready !== 1'b0) reset_port_errors++;
+    cycles_out_of_reset = !rst_n ? 0 : cycles_out_of_reset < 3 ? cycles_out_of_reset + 1 : 3;
+    if (!rst_n) reset_seen = 1'b1;
+    if (reset_seen && cycles_out_of_reset < (test_mode ? 1 : 3)) begin
+      if (req_ready !== 1'b0 || llr_tready !== 1'b0 || rsp_valid !== 1'b0 || pready !== 1'b0)
+        reset_port_errors++;
     end else if (reset_seen && $isunknown(
             {req_ready, llr_tready, rsp_valid, pready, irq, unit_clk_en}
         )) begin

@@ -61,7 +61,7 @@ package cal_polar_pkg;
   localparam int unsigned NumTableSets = 2;
   localparam int unsigned NumEntries = 2;
   localparam int unsigned ReqFifoDepth = 2;
-  localparam int unsigned ChanRowLlrs = 16;
+  localparam int unsigned ChanRowLlrs = NumPe;
   localparam int unsigned ChanRows = MaxN / ChanRowLlrs;
   localparam int unsigned NodeMapW = 2 * MaxN;
 
@@ -144,6 +144,14 @@ package cal_polar_pkg;
     logic                crc;
     logic [RoleIdxW-1:0] index;
   } role_t;
+
+  // Request error rules of the specification, one flag each
+  typedef struct packed {
+    logic mask;
+    logic a;
+    logic sizes;
+    logic al;
+  } req_rules_t;
 
   // Records of the shipped build
   `CAL_POLAR_TYPEDEF_PORTS(PolarCfg)

@@ -396,7 +396,8 @@ with the register's reset input standing for the synchronized reset.
        reads of ``JOBS`` and ``IRQ_STATUS`` with events in the setup or access cycle of the read
        before or of the read itself. A read must count the events up to the cycle before its
        setup cycle and no later one. ``STATUS`` changed in an access cycle must read its old
-       value. At least 20 transfers must follow another with no idle cycle.
+       value. Then every unlisted address of the 12-bit space is read and written, each with
+       ``pslverr`` and no effect. At least 20 transfers must follow another with no idle cycle.
    * - ``first_cycle``
      - Eight resets in a stream of back-to-back transfers, at a random point of a setup cycle, of
        an access cycle, or before a transfer. In the first four the transfer is dropped and the

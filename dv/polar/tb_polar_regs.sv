@@ -393,6 +393,17 @@ module tb_polar_regs;
     status_idle <= 1'b1;
     status_core_busy <= 1'b0;
     read_expect(AddrStatus, 32'h1, 1'b0);
+
+    // Every address of the space, each unlisted one read and written
+    for (int address = 0; address < 4096; address++) begin
+      bit listed = address inside {AddrId, AddrBuild, AddrStatus, AddrIrqStatus, AddrIrqEnable} ||
+          (address >= AddrJobs && address <= AddrIdDiscards && address % 4 == 0);
+      if (listed) continue;
+      read_expect(12'(address), 32'h0, 1'b1);
+      write_expect(12'(address), 32'hFFFF_FFFF, 1'b1);
+    end
+    read_expect(AddrIrqEnable, 32'h0, 1'b0);
+    read_expect(AddrJobs, 32'd3, 1'b0);
     check(handovers >= 20, $sformatf("%0d back-to-back transfers", handovers));
   endtask
 

@@ -112,8 +112,9 @@ test-unit:
 test-top:
 	+OUT=$(BUILD_DIR)/test dv/run_tests.sh dv/tests.list,dv/polar/tests.list dv/known_failures.list
 
-# RTL line and branch coverage and the test plan's cover points, measured under Verilator because
-# the simulator counts no coverage. The long tests run shortened, see dv/coverage/plusargs.list.
+# RTL line and branch coverage and the test plans' cover points of the planner and of the polar
+# decoder, each block with its own figure, measured under Verilator because the simulator counts no
+# coverage. The long tests run shortened or in part, see dv/coverage/plusargs.list and skip.list.
 # Every point of dv/coverage/cover_points.list must be hit.
 coverage:
 	+OUT=$(BUILD_DIR)/coverage dv/coverage/run.sh

@@ -559,3 +559,73 @@ rejects real ones. The smallest limits that save anything (240 and 480) already 
 stays above 1% over the whole grid that was run. Target 4 is therefore missed on the model's proxy,
 and it is a known issue. On the limit lines of ``results.txt`` an Es/N0 of 99 means that the curve
 did not cross 1% within the points run.
+
+Coverage
+--------
+
+``make coverage`` measures the decoder beside the planner under Verilator, with the benches and
+tests of ``make test``, and gives each block its own figure. The decoder's figure counts the lines
+and branches of ``rtl/polar`` and of the library wrappers in ``rtl/lib``, as the decoder's own
+benches reach them. It is merged from the passing runs of ``tb_polar_decoder`` and of the unit
+benches ``polar_core``, ``polar_select`` and ``polar_regs``. The planner's figure is merged from
+the planner's runs alone, so a wrapper line reached only by the decoder does not count for the
+planner. The target is 90% of lines and 90% of branches for each block, after the exclusions of
+``dv/coverage/exclusions.txt``, each of which gives its reason.
+
+Most tests run as in ``make test``. These differ:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Tests of ``make test``
+     - In ``make coverage``
+     - Reason
+   * - ``random``, seeds 101 to 120, 1,000 jobs each
+     - seeds 101 to 103, 400 jobs each
+     - A shard of 1,000 jobs takes about 90 CPU seconds under Verilator.
+   * - ``noise_only``, seeds 201 to 220, 1,000 jobs each
+     - seed 201, 200 jobs
+     - A noise-only decode always ends by the CRC stop, which other tests reach too.
+   * - ``early_stop``, seeds 301 and 302
+     - not run
+     - Both are listed known failures, and the data of a failing run is never merged.
+   * - every ``polar_model`` test
+     - not run
+     - The model bench holds no RTL module.
+
+The cover points are those of the table above. Each RTL label is listed in
+``dv/coverage/cover_points.list`` with the run meant to hit it. The points without a label are
+port-level covergroups of ``cal_polar_coverage``, which the top-level bench instantiates. They
+sample the ports only:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Group
+     - Bins
+     - Sampled
+   * - ``cg_requests``
+     - ``al_log2`` 0 to 4 each, and 5 to 7
+     - at each accepted request
+   * - ``cg_responses``
+     - status not found, found, request error and LLR error
+     - at each response taken
+   * - ``cg_found``
+     - ``size_index`` 0 to 3
+     - at each found response taken
+   * - ``cg_skipped``
+     - the index of each bit set in ``sizes_skipped``, 0 to 3
+     - at each response taken
+   * - ``cg_rsp_stalls``
+     - a request held off by ``req_ready``, a beat held off by ``llr_tready``
+     - in each cycle with ``rsp_valid`` high and ``rsp_ready`` low
+   * - ``cg_resets``
+     - a packet open or not, a job waiting in decode or not
+     - at each fall of ``rst_n``
+
+A packet is open from its first accepted beat until its ``tlast`` beat is accepted. The monitor
+pairs packets with requests as the specification does, so a job waits in decode from the end of
+its own packet until its response is taken. For example, a reset 200 cycles into an AL 16 decode
+(``reset_decode``) counts as a cut job, while the reset that starts every test counts as idle.

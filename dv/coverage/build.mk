@@ -9,6 +9,16 @@ LARGE_OBJECTS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' !
 $(LARGE_OBJECTS): private override OPT_FAST := -O0
 $(LARGE_OBJECTS): private override VK_PCH_I_FAST :=
 
+# Files over 40 MB (the test functions of the budget bench and of the decoder's top bench) take
+# 6 GB or more each to compile, and two of them side by side were once killed for memory on a
+# shared machine. So they compile one at a time, under the lock file that run.sh names.
+HUGE_OBJECTS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' \
+  -size +40M -printf '%f\n'))
+
+ifneq ($(HUGE_OBJECT_LOCK),)
+$(HUGE_OBJECTS): private override OBJCACHE := flock $(HUGE_OBJECT_LOCK)
+endif
+
 # Named ahead of the model on the command line, so that the largest files start compiling first
 large-objects: $(LARGE_OBJECTS)
 .PHONY: large-objects

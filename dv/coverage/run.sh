@@ -16,8 +16,11 @@ verilate() {
     --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style $defines $files \
     --top-module "$top" --prefix Vsim -Mdir "$out/build/$build" >"$log" 2>&1 || return 1
   use_runtime "$build"
+  local lock="$out/build/huge_object.lock"
+  [[ $lock == /* ]] || lock="$PWD/$lock"
   make --no-print-directory -C "$out/build/$build" -f Vsim.mk -f "$PWD/$here/build.mk" \
-    OPT_FAST=-O1 OPT_GLOBAL=-O1 large-objects default >>"$log" 2>&1 \
+    OPT_FAST=-O1 OPT_GLOBAL=-O1 HUGE_OBJECT_LOCK="$lock" \
+    large-objects default >>"$log" 2>&1 \
   && [ -x "$out/build/$build/Vsim" ]
 }
 
@@ -115,7 +118,7 @@ if [ "${1:-}" = --one ]; then
   exit 0
 fi
 
-for tool in verilator verilator_coverage python3 timeout stdbuf xargs make; do
+for tool in verilator verilator_coverage python3 timeout stdbuf xargs make flock; do
   command -v "$tool" >/dev/null 2>&1 || { echo "missing tool: $tool"; echo "0 passed, 1 failed"; exit 1; }
 done
 

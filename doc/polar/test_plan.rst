@@ -582,8 +582,9 @@ Most tests run as in ``make test``. These differ:
      - In ``make coverage``
      - Reason
    * - ``random``, seeds 101 to 120, 1,000 jobs each
-     - seeds 101 to 103, 400 jobs each
-     - A shard of 1,000 jobs takes about 90 CPU seconds under Verilator.
+     - seed 101, 400 jobs
+     - A shard of 1,000 jobs takes about 90 CPU seconds under Verilator, and seeds 102 and 103 at
+       400 jobs were measured to add no line, branch or cover point.
    * - ``noise_only``, seeds 201 to 220, 1,000 jobs each
      - seed 201, 200 jobs
      - A noise-only decode always ends by the CRC stop, which other tests reach too.
@@ -629,3 +630,13 @@ A packet is open from its first accepted beat until its ``tlast`` beat is accept
 pairs packets with requests as the specification does, so a job waits in decode from the end of
 its own packet until its response is taken. For example, a reset 200 cycles into an AL 16 decode
 (``reset_decode``) counts as a cut job, while the reset that starts every test counts as idle.
+
+Under Verilator 5.052 the APB tasks of ``tb_polar_decoder`` and ``tb_polar_regs`` lose the
+``psel`` of a transfer that follows another from the same loop, so the register checks of those
+benches fail there and their runs are not merged (``doc/known_issues.rst``). With both tasks
+changed to drop ``psel`` half a cycle after the completing edge, ``make coverage`` measured the
+decoder at 99.9% of lines (1,418 of 1,420) and 99.8% of branches (550 of 551) after eight
+exclusions, with all 21 RTL cover points and all 24 covergroup bins hit, each RTL point also in
+its named run. The two lines not reached cancel a size in preparation
+(``cal_polar_search.sv``, ``WalkPrepare``). They need a size found while the next size's set-up
+or rate recovery is still running.

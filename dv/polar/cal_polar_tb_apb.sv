@@ -85,11 +85,21 @@ module cal_polar_tb_apb (
       end
       if (rst_n && waited++ > 64) break;
     end
-    psel <= 1'b0;
-    penable <= 1'b0;
     accesses++;
     busy = 1'b0;
   endtask
+
+  // The bus goes idle after a transfer that no caller follows in the time step of its last edge.
+  // The release is made just after that edge, in a time step of its own, because Verilator keeps
+  // the first of two nonblocking writes of psel in one time step of a suspended process, which
+  // would drop the setup phase of a back-to-back transfer.
+  always @(posedge clk) begin
+    #0.05;
+    if (!busy) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+    end
+  end
 
   // Register timing of the specification, in every cycle after the first reset. pready is high
   // in each access cycle outside reset, except that an access phase reaching the first cycle

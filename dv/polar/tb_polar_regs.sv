@@ -80,10 +80,12 @@ module tb_polar_regs;
   // in a row make back-to-back transfers. The access phase lasts until pready, sampled at the
   // rising edge that ends it.
   int unsigned wait_states;
+  bit          release_due;
 
   task automatic access (input logic write, input logic [11:0] address, input logic [31:0] data,
                          input events_t access_events, output logic [31:0] read_data,
                          output logic error, input events_t setup_events = '0);
+    release_due = 1'b0;
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -104,10 +106,22 @@ module tb_polar_regs;
     check(pready === 1'b1, $sformatf("access to %h not completed", address));
     read_data = prdata;
     error = pslverr;
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    events  <= '0;
+    release_due = 1'b1;
   endtask
+
+  // The bus goes idle after a transfer that nothing follows in the time step of its last edge.
+  // The release is made just after that edge, in a time step of its own, because Verilator keeps
+  // the first of two nonblocking writes of one signal in a time step of a suspended process,
+  // which would drop the setup phase of a back-to-back transfer.
+  always @(posedge clk) begin
+    #1;
+    if (release_due) begin
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      events  <= '0;
+      release_due = 1'b0;
+    end
+  end
 
   task automatic read_expect(input logic [11:0] address, input logic [31:0] expected,
                              input logic error_expected);
@@ -137,7 +151,10 @@ module tb_polar_regs;
 
   // Events for a number of cycles, outside any access
   task automatic pulse(input events_t pulse_events, input int cycles);
-    events <= pulse_events;
+    release_due = 1'b0;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    events  <= pulse_events;
     repeat (cycles) @(posedge clk);
     events <= '0;
     @(posedge clk);
@@ -294,6 +311,7 @@ module tb_polar_regs;
     logic error;
     pulse(all_events(2), 5);
     write_expect(AddrIrqEnable, 32'h3, 1'b0);
+    release_due = 1'b0;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= 1'b1;
@@ -427,6 +445,7 @@ module tb_polar_regs;
         rst_n <= 1'b0;
         @(posedge clk);
       end
+      release_due = 1'b0;
       psel    <= 1'b1;
       penable <= 1'b0;
       pwrite  <= write;
@@ -466,8 +485,7 @@ module tb_polar_regs;
               prdata,
               pslverr
               ));
-        psel    <= 1'b0;
-        penable <= 1'b0;
+        release_due = 1'b1;
       end
 
       // The next transfers follow at once

@@ -74,18 +74,19 @@ module tb_polar_decoder;
   // Bus-functional models
 
   cal_polar_tb_apb u_apb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .paddr  (paddr),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .test_mode(test_mode),
+      .paddr    (paddr),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .pprot    (pprot),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr)
   );
 
   cal_polar_tb_req u_req (
@@ -128,6 +129,8 @@ module tb_polar_decoder;
       .unit_clk_en(unit_clk_en)
   );
 
+  cal_polar_coverage u_coverage (.*);
+
   // Checks and verdict
 
   string test_name;
@@ -141,6 +144,7 @@ module tb_polar_decoder;
   int unsigned idle_errors;
   int unsigned status_idle_reads;
   longint unsigned outstanding;
+  bit busy_at_setup;
   longint unsigned accept_stamps[$];
   longint unsigned irq_cleared_at[NumIrqs];
   bit trace;
@@ -188,10 +192,11 @@ module tb_polar_decoder;
     check(u_rsp.unknown_errors == 0, $sformatf(
           "%0d cycles with an unknown response", u_rsp.unknown_errors));
     check(reset_port_errors == 0, $sformatf(
-          "ready or pready high in %0d reset cycles", reset_port_errors));
+          "ready, rsp_valid or pready high in %0d reset cycles", reset_port_errors));
     check(unknown_port_errors == 0, $sformatf(
           "%0d cycles with unknown control outputs", unknown_port_errors));
-    check(u_apb.wait_states == 0, $sformatf("%0d APB wait states", u_apb.wait_states));
+    check(u_apb.timing_errors == 0, $sformatf(
+          "%0d cycles against the register timing", u_apb.timing_errors));
     check(irq_errors == 0, $sformatf("irq wrong in %0d cycles", irq_errors));
     check(idle_errors == 0, $sformatf(
           "STATUS.idle read 1 with requests unanswered %0d times", idle_errors));
@@ -205,12 +210,17 @@ module tb_polar_decoder;
     $finish;
   endfunction
 
-  // Port rules in and out of reset
+  // Port rules in and out of reset. The synchronized reset rises at the second rising edge after
+  // the pin, and the ports hold their reset values until then. Test mode takes the pin itself.
+
+  int unsigned cycles_out_of_reset;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen = 1'b1;
-      if (req_ready !== 1'b0 || llr_tready !== 1'b0 || pready !== 1'b0) reset_port_errors++;
+    cycles_out_of_reset = !rst_n ? 0 : cycles_out_of_reset < 3 ? cycles_out_of_reset + 1 : 3;
+    if (!rst_n) reset_seen = 1'b1;
+    if (reset_seen && cycles_out_of_reset < (test_mode ? 1 : 3)) begin
+      if (req_ready !== 1'b0 || llr_tready !== 1'b0 || rsp_valid !== 1'b0 || pready !== 1'b0)
+        reset_port_errors++;
     end else if (reset_seen && $isunknown(
             {req_ready, llr_tready, rsp_valid, pready, irq, unit_clk_en}
         )) begin
@@ -232,8 +242,9 @@ module tb_polar_decoder;
   // Interrupt and STATUS.idle seen from the ports. An error event comes no earlier than the
   // acceptance of its request, so an error response whose request was accepted after the last
   // W1C write of its bit shows that bit set. irq must be high while such a bit is enabled and low
-  // while no bit is enabled. A STATUS read with idle set must find every accepted request
-  // answered, counting a response taken in the same cycle as answered.
+  // while no bit is enabled. STATUS is sampled in the setup cycle of its read, so a read with idle
+  // set must find every request accepted before that cycle answered, counting a response taken in
+  // it as answered.
 
   function automatic void watch_irq_and_idle();
     bit taken;
@@ -241,6 +252,7 @@ module tb_polar_decoder;
       irq_enable_shadow = '0;
       irq_known_set = '0;
       outstanding = 0;
+      busy_at_setup = 1'b0;
       accept_stamps.delete();
       return;
     end
@@ -256,9 +268,10 @@ module tb_polar_decoder;
              ));
     end
     taken = rsp_valid && rsp_ready;
+    if (psel && !penable) busy_at_setup = outstanding > (taken ? 1 : 0);
     if (psel && penable && pready && !pwrite && !pslverr && paddr == RegStatus && prdata[0]) begin
       status_idle_reads++;
-      if (outstanding > (taken ? 1 : 0)) idle_errors++;
+      if (busy_at_setup) idle_errors++;
     end
     if (taken) begin
       longint unsigned accepted_at = accept_stamps.size() != 0 ? accept_stamps.pop_front() : 0;

@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
-# Proves a routed unit netlist equal to the unit's RTL: equiv.sh unit files configuration netlist
-# stages out threads libs..
+# Proves a routed unit netlist equal to the unit's RTL: equiv.sh unit files parameters netlist
+# stages out threads libs.. (parameters is Name=Value, or empty for the unit's defaults)
 set -eu
-unit=$1 files=$2 config=$3 netlist=$4 stages=$5 out=$6 threads=$7
+unit=$1 files=$2 parameters=$3 netlist=$4 stages=$5 out=$6 threads=$7
 shift 7
 libs=("$@")
 lib_flags=()
@@ -17,7 +17,10 @@ mkdir -p "$out/in"
 cp "$netlist" "$out/in/net.v"
 cp -r "$stages" "$out/in/stages"
 
-gatesyn ref --top "$unit" -G "Cfg=cal_pkg::$config" -D CAL_ASAP7_MACROS -D CAL_ASAP7_CELLS \
+parameter_flags=()
+[ -n "$parameters" ] && parameter_flags=(-G "$parameters")
+
+gatesyn ref --top "$unit" "${parameter_flags[@]}" -D CAL_ASAP7_MACROS -D CAL_ASAP7_CELLS \
   --ignore-assertions "${lib_flags[@]}" --findings "$out/in/findings.txt" \
   -o "$out/in/ref.v" -f "$files" > "$out/ref.log" 2>&1
 

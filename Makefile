@@ -143,15 +143,23 @@ synth:
 	done; \
 	exit $$status
 
-# Layout of every unit of both builds at both corners, equivalence of each routed netlist to its
-# RTL, and the gate-level tests of each synthesized build. Runs outside CI. pnr/README.rst has more.
+# Layout of every unit of both planner builds and of the polar decoder at both corners, equivalence
+# of each routed netlist to its RTL, and the gate-level tests of each synthesized top. Runs outside
+# CI. pnr/README.rst has more.
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_JOBS ?= 3
+PNR_BUILDS ?= $(BUILDS) polar_decoder
 PNR_UNITS := cal_cfg_store cal_calendar cal_hash cal_tracker cal_budget cal_emitter cal_feedback
+PNR_POLAR_UNITS := cal_polar_core cal_polar_search cal_polar_rate cal_polar_intake cal_polar_output \
+  cal_polar_regs
+# Synthesis parameters of a decoder unit in place of its defaults, as unit=Name=Value
+PNR_PARAMETERS ?=
+PNR_GATE ?= 1
 
 pnr:
-	@PNR_DIR=$(PNR_DIR) PNR_REV=$(PNR_REV) BUILDS="$(BUILDS)" PNR_UNITS="$(PNR_UNITS)" PNR_JOBS=$(PNR_JOBS) \
-	  PNR_SYNTH_RUN='$(PNR_SYNTH_RUN)' PNR_FLOW_RUN='$(PNR_FLOW_RUN)' \
+	@PNR_DIR=$(PNR_DIR) PNR_REV=$(PNR_REV) BUILDS="$(PNR_BUILDS)" PNR_UNITS="$(PNR_UNITS)" \
+	  PNR_POLAR_UNITS="$(PNR_POLAR_UNITS)" PNR_PARAMETERS="$(PNR_PARAMETERS)" PNR_GATE=$(PNR_GATE) \
+	  PNR_JOBS=$(PNR_JOBS) PNR_SYNTH_RUN='$(PNR_SYNTH_RUN)' PNR_FLOW_RUN='$(PNR_FLOW_RUN)' \
 	  PNR_EQUIV_RUN='$(PNR_EQUIV_RUN)' PNR_EQUIV_LIBS='$(PNR_EQUIV_LIBS)' \
 	  SYNTH_LOG_STOP='$(SYNTH_LOG_STOP)' GATE_SIM_RUN='$(GATE_SIM_RUN)' \
 	  ASAP7_CELL_MODELS='$(ASAP7_CELL_MODELS)' pnr/run.sh

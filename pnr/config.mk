@@ -20,8 +20,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan
-export CORE_UTILIZATION = 40
+# Floorplan. pnr/utilization.py lowers the utilization of a unit whose ports need a longer die edge.
+export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 5 5

@@ -2,8 +2,12 @@
 # Synthesis, layout and routed-netlist equivalence of every unit of every build, and the gate-level
 # tests of each whole build. Called by make pnr, which sets the commands and the lists below.
 set -u
-: "${PNR_DIR:?}" "${BUILDS:?}" "${PNR_UNITS:?}" "${PNR_SYNTH_RUN:?}" "${PNR_FLOW_RUN:?}"
+: "${PNR_DIR:?}" "${BUILDS:?}" "${PNR_SYNTH_RUN:?}" "${PNR_FLOW_RUN:?}"
 : "${PNR_EQUIV_RUN:?}" "${PNR_EQUIV_LIBS:?}" "${SYNTH_LOG_STOP:?}" "${PNR_JOBS:?}"
+PNR_UNITS=${PNR_UNITS-}
+PNR_POLAR_UNITS=${PNR_POLAR_UNITS-}
+PNR_PARAMETERS=${PNR_PARAMETERS-}
+PNR_GATE=${PNR_GATE:-1}
 
 home=$(pwd)
 out=$(realpath -m "$PNR_DIR")
@@ -49,41 +53,68 @@ layout() {
   mkdir -p "$results"
   cp "$dir/synth/$unit.v" "$results/1_2_yosys.v"
   cp "$home/syn/cal.sdc" "$results/1_2_yosys.sdc"
+  local utilization
+  utilization=$("$home/pnr/utilization.py" "$dir/synth/$unit.v" "$unit" "$dir/synth/summary.txt") \
+    || return 1
+  echo "utilization $build $unit: $utilization%" | tee -a "$summary"
   # shellcheck disable=SC2086
   $PNR_FLOW_RUN DESIGN_CONFIG="$home/pnr/config.mk" WORK_HOME="$dir/flow" PNR_HOME="$home" \
     PNR_BUILD="$build" PNR_UNIT="$unit" PNR_NETLIST="$results/1_2_yosys.v" \
+    PNR_UTILIZATION="$utilization" \
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$dir/flow.log" 2>&1
 }
 
-for build in $BUILDS; do
-  config=Cfg${build^}
-
-  # Whole build: synthesis and the gate-level tests
-  dir=$out/$build/synth
-  start=$(date +%s)
-  if synthesize "cal_$build" "$build" "$dir"; then
-    echo "synth $build: $(elapsed "$start") s" | tee -a "$summary"
-    start=$(date +%s)
-    (cd "$src" && "$home/dv/gate/run.sh" "$build" "$dir/cal_$build.v" "$out/$build/gate") \
-      | tee -a "$summary" || status=1
-    echo "gate $build: $(elapsed "$start") s" | tee -a "$summary"
-  else
-    echo "FAIL synth $build, see $dir" | tee -a "$summary"
-    status=1
+# Gate-level tests of a whole build, from its synthesized netlist
+gate_tests() {
+  local build=$1 dir=$2
+  if [ "$PNR_GATE" = 0 ]; then
+    echo "NOT RUN gate $build (PNR_GATE=0)" | tee -a "$summary"
+    return
   fi
+  local start
+  start=$(date +%s)
+  (cd "$src" && "$home/dv/gate/run.sh" "$build" "$dir/cal_$build.v" "$out/$build/gate") \
+    | tee -a "$summary" || status=1
+  echo "gate $build: $(elapsed "$start") s" | tee -a "$summary"
+}
 
-  for unit in $PNR_UNITS; do
+# Synthesis parameters of a unit: the build's configuration for the planner, and for the decoder
+# the shipped defaults or an override from PNR_PARAMETERS (unit=Name=Value)
+unit_parameters() {
+  local build=$1 unit=$2 entry
+  if [ "$build" != polar_decoder ]; then
+    echo "Cfg=cal_pkg::Cfg${build^}"
+    return
+  fi
+  for entry in $PNR_PARAMETERS; do
+    if [ "${entry%%=*}" = "$unit" ]; then
+      echo "${entry#*=}"
+    fi
+  done
+}
+
+for build in $BUILDS; do
+  units=$PNR_UNITS
+  [ "$build" = polar_decoder ] && units=$PNR_POLAR_UNITS
+
+  # Units first, so the longest layouts start at once, then the whole build and its gate-level
+  # tests
+  for unit in $units; do
     dir=$out/$build/$unit
     mkdir -p "$dir"
+    parameters=$(unit_parameters "$build" "$unit")
+    synth_parameters=()
+    [ -n "$parameters" ] && synth_parameters=(parameters "$parameters")
 
     start=$(date +%s)
-    if ! synthesize "$unit" "$build" "$dir/synth" parameters "Cfg=cal_pkg::$config" \
+    if ! synthesize "$unit" "$build" "$dir/synth" "${synth_parameters[@]}" \
         stages "$dir/synth/stages"; then
       echo "FAIL synth $build $unit, see $dir/synth" | tee -a "$summary"
       status=1
       continue
     fi
-    echo "synth $build $unit: $(elapsed "$start") s" | tee -a "$summary"
+    echo "synth $build $unit${parameters:+ ($parameters)}: $(elapsed "$start") s" \
+      | tee -a "$summary"
 
     # A flow that stops late still leaves its DRC report and routed netlist, which are checked
     start=$(date +%s)
@@ -111,7 +142,7 @@ for build in $BUILDS; do
       continue
     fi
     # shellcheck disable=SC2086
-    if (cd "$src" && "$PNR_EQUIV_RUN" "$unit" "rtl/$build.f" "$config" "$netlist" \
+    if (cd "$src" && "$PNR_EQUIV_RUN" "$unit" "rtl/$build.f" "$parameters" "$netlist" \
         "$dir/synth/stages" "$dir/equiv" "$PNR_JOBS" $PNR_EQUIV_LIBS); then
       echo "PASS equiv $build $unit: $(elapsed "$start") s" | tee -a "$summary"
     else
@@ -119,6 +150,17 @@ for build in $BUILDS; do
       status=1
     fi
   done
+
+  # Whole build: synthesis and the gate-level tests
+  dir=$out/$build/synth
+  start=$(date +%s)
+  if synthesize "cal_$build" "$build" "$dir"; then
+    echo "synth $build: $(elapsed "$start") s" | tee -a "$summary"
+    gate_tests "$build" "$dir"
+  else
+    echo "FAIL synth $build, see $dir" | tee -a "$summary"
+    status=1
+  fi
 done
 
 "$home/pnr/figures.py" "$out" | tee "$out/figures.txt"

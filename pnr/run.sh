@@ -67,10 +67,6 @@ layout() {
 # Gate-level tests of a whole build, from its synthesized netlist
 gate_tests() {
   local build=$1 dir=$2
-  if [ "$PNR_GATE" = 0 ]; then
-    echo "NOT RUN gate $build (PNR_GATE=0)" | tee -a "$summary"
-    return
-  fi
   local start
   start=$(date +%s)
   (cd "$src" && "$home/dv/gate/run.sh" "$build" "$dir/cal_$build.v" "$out/$build/gate") \
@@ -152,6 +148,10 @@ for build in $BUILDS; do
   done
 
   # Whole build: synthesis and the gate-level tests
+  if [ "$PNR_GATE" = 0 ]; then
+    echo "NOT RUN synth and gate $build (PNR_GATE=0)" | tee -a "$summary"
+    continue
+  fi
   dir=$out/$build/synth
   start=$(date +%s)
   if synthesize "cal_$build" "$build" "$dir"; then

@@ -153,7 +153,7 @@ synth:
 # CI. pnr/README.rst has more.
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_JOBS ?= 3
-PNR_BUILDS ?= $(BUILDS) polar_decoder
+PNR_BUILDS ?= polar_decoder $(BUILDS)
 PNR_UNITS := cal_cfg_store cal_calendar cal_hash cal_tracker cal_budget cal_emitter cal_feedback
 PNR_POLAR_UNITS := cal_polar_core cal_polar_search cal_polar_rate cal_polar_intake cal_polar_output \
   cal_polar_regs

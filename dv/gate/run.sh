@@ -15,14 +15,14 @@ packages() {
   grep -E '(_pkg\.sv|^\+incdir\+.*)$' "$1"
 }
 
-# The decoder runs a short random test against its model, 20 jobs with errors, discards and
-# backpressure. clean_set, with its 589 codewords, had not ended after 17 minutes on the netlist.
-# The planner builds run smoke_one_cell.
+# The decoder runs a short random test against its model, 100 jobs, which is enough to draw request
+# and LLR errors and a discarded packet. clean_set, with its 589 codewords, had not ended after 17
+# minutes on the netlist. The planner builds run smoke_one_cell.
 defines="${SIM_DEFINE:--D}CAL_GATE_LEVEL"
 case $build in
   polar_decoder)
     seed=101
-    test=(random tb_polar_decoder -f "$out/bench.f" +TEST=random +JOBS=20)
+    test=(random tb_polar_decoder -f "$out/bench.f" +TEST=random +JOBS=100)
     reset=(tb_polar_reset "$here/tb_polar_reset.sv")
     grep -v '^-f ' dv/polar/polar_decoder.f > "$out/bench.f"
     ;;

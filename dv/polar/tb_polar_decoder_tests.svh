@@ -128,9 +128,13 @@ task automatic test_search();
   job.req.num_sizes = 3;
   job.req.size_a[1] = 33;
   job.req.size_a[2] = 70;
-  job.req.rnti_mask = '{8'h01, 8'h01, 8'h01, 8'h00};
+  job.req.rnti_mask = '{8'h00, 8'h01, 8'h01, 8'h01};
   fill_llrs(job, 2, 0);
   finish_job(job, "skipped size, then the DCI at the third");
+  check(
+      job.expected.status == StatusFound && job.expected.size_index == 2 &&
+          job.expected.sizes_skipped == 4'b0001,
+      "skipped-size case not found at size 2");
   send(job);
 
   // RNTI index 5, without and with bit 5 in the mask

@@ -296,6 +296,10 @@ module tb_polar_decoder;
     if (taken && outstanding != 0) outstanding--;
   endfunction
 
+  // Test processes start once the plusargs are read
+  bit test_started;
+  bit test_claimed;
+
   `include "tb_polar_decoder_model.svh"
   `include "tb_polar_decoder_tasks.svh"
   `include "tb_polar_decoder_tests.svh"
@@ -307,8 +311,9 @@ module tb_polar_decoder;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "directed";
     if ($value$plusargs("WATCHDOG=%d", limit)) watchdog_limit = limit;
     trace = $test$plusargs("TRACE");
-    run_test(test_name);
-    close_test("");
+    test_started = 1'b1;
+    @(posedge clk);
+    if (!test_claimed) close_test($sformatf("unknown test %s", test_name));
   end
 
 endmodule

@@ -1473,34 +1473,42 @@ task automatic test_entries_full();
   check_counters();
 endtask
 
-task automatic run_test(string name);
-  case (name)
-    "al_sizes": test_al_sizes();
-    "req_errors": test_req_errors();
-    "search": test_search();
-    "llr_errors": test_llr_errors();
-    "pairing": test_pairing();
-    "order": test_order();
-    "reset_packet": test_reset_packet();
-    "reset_request": test_reset_request();
-    "reset_decode": test_reset_decode();
-    "reset_first_cycle": test_reset_first_cycle();
-    "registers": test_registers();
-    "metric_limit": test_metric_limit();
-    "idle_clock": test_idle_clock();
-    "target1": test_target1();
-    "random": test_random();
-    "noise_only": test_noise_only();
-    "early_stop": test_early_stop();
-    "sweep_frames": test_sweep_frames();
-    "reset_random": test_reset_random();
-    "test_mode": test_test_mode();
-    "clean_set": test_clean_set();
-    "four_sizes": test_four_sizes();
-    "select_tie": test_select_tie();
-    "metric_stops": test_metric_stops();
-    "job_buffers": test_job_buffers();
-    "entries_full": test_entries_full();
-    default: close_test($sformatf("unknown test %s", name));
-  endcase
-endtask
+// One process per test. Verilator builds each process as a function of its own, and a single
+// process that called every test made one function too large to compile with optimization.
+`define CAL_POLAR_TEST(name, call) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == name) begin \
+      test_claimed = 1'b1; \
+      call; \
+      close_test(""); \
+    end \
+  end
+
+`CAL_POLAR_TEST("al_sizes", test_al_sizes())
+`CAL_POLAR_TEST("req_errors", test_req_errors())
+`CAL_POLAR_TEST("search", test_search())
+`CAL_POLAR_TEST("llr_errors", test_llr_errors())
+`CAL_POLAR_TEST("pairing", test_pairing())
+`CAL_POLAR_TEST("order", test_order())
+`CAL_POLAR_TEST("reset_packet", test_reset_packet())
+`CAL_POLAR_TEST("reset_request", test_reset_request())
+`CAL_POLAR_TEST("reset_decode", test_reset_decode())
+`CAL_POLAR_TEST("reset_first_cycle", test_reset_first_cycle())
+`CAL_POLAR_TEST("registers", test_registers())
+`CAL_POLAR_TEST("metric_limit", test_metric_limit())
+`CAL_POLAR_TEST("idle_clock", test_idle_clock())
+`CAL_POLAR_TEST("target1", test_target1())
+`CAL_POLAR_TEST("random", test_random())
+`CAL_POLAR_TEST("noise_only", test_noise_only())
+`CAL_POLAR_TEST("early_stop", test_early_stop())
+`CAL_POLAR_TEST("sweep_frames", test_sweep_frames())
+`CAL_POLAR_TEST("reset_random", test_reset_random())
+`CAL_POLAR_TEST("test_mode", test_test_mode())
+`CAL_POLAR_TEST("clean_set", test_clean_set())
+`CAL_POLAR_TEST("four_sizes", test_four_sizes())
+`CAL_POLAR_TEST("select_tie", test_select_tie())
+`CAL_POLAR_TEST("metric_stops", test_metric_stops())
+`CAL_POLAR_TEST("job_buffers", test_job_buffers())
+`CAL_POLAR_TEST("entries_full", test_entries_full())
+`undef CAL_POLAR_TEST

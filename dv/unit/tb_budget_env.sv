@@ -2123,6 +2123,9 @@ module tb_budget_env #(
         checked, entries, drops, rollbacks, overflows, cross_carrier));
   endfunction
 
+  bit started;
+  bit claimed;
+
   initial begin
     longint unsigned watchdog_arg;
     int unsigned gating_arg;
@@ -2160,19 +2163,32 @@ module tb_budget_env #(
     rst_n = 1'b1;
     just_reset = 1'b1;
 
-    case (test_name)
-      "limits_exact": test_limits_exact();
-      "common_overflow": test_common_overflow();
-      "late_rollback": test_late_rollback();
-      "pending_full": test_pending_full();
-      "identical_sets": test_identical_sets();
-      "random": test_random(24, 1'b0);
-      "reset_traffic": test_random(16, 1'b1);
-      "two_carriers": test_two_carriers();
-      "carrier_rollback": test_carrier_rollback();
-      default: close_test($sformatf("unknown test %s", test_name));
-    endcase
-    close_test("");
+    started = 1'b1;
+    @(posedge clk);
+    if (!claimed) close_test($sformatf("unknown test %s", test_name));
   end
+
+  // One process per test. Verilator builds each process as a function of its own, and a single
+  // process that called every test made one function too large to compile with optimization.
+`define CAL_BUDGET_TEST(name, call) \
+  initial begin \
+    wait (started); \
+    if (test_name == name) begin \
+      claimed = 1'b1; \
+      call; \
+      close_test(""); \
+    end \
+  end
+
+  `CAL_BUDGET_TEST("limits_exact", test_limits_exact())
+  `CAL_BUDGET_TEST("common_overflow", test_common_overflow())
+  `CAL_BUDGET_TEST("late_rollback", test_late_rollback())
+  `CAL_BUDGET_TEST("pending_full", test_pending_full())
+  `CAL_BUDGET_TEST("identical_sets", test_identical_sets())
+  `CAL_BUDGET_TEST("random", test_random(24, 1'b0))
+  `CAL_BUDGET_TEST("reset_traffic", test_random(16, 1'b1))
+  `CAL_BUDGET_TEST("two_carriers", test_two_carriers())
+  `CAL_BUDGET_TEST("carrier_rollback", test_carrier_rollback())
+`undef CAL_BUDGET_TEST
 
 endmodule

@@ -1,8 +1,9 @@
 # Read after the simulator's own makefile by the coverage builds.
-# The simulator inlines every test task into the testbench's one initial process, so one generated
-# file holds a function of about 100,000 lines. GCC needs many minutes to optimize it, so files
-# over 3 MB are compiled without optimization and without the precompiled header, which was built
-# for the optimized flags. The design's evaluation code stays at OPT_FAST.
+# Verilator inlines every task that a test calls into the test's process, so a generated file can
+# hold a function of tens of thousands of lines. GCC needs minutes to optimize one, so files over
+# 3 MB are compiled without optimization and without the precompiled header, which was built for
+# the optimized flags. The design's evaluation code stays at OPT_FAST. The benches give each test
+# a process of its own, which keeps every such function to one test.
 LARGE_OBJECTS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' ! -name '*__Slow*' \
   -size +3M -printf '%s %f\n' | sort -nr | cut -d ' ' -f 2))
 

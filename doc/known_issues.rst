@@ -90,12 +90,6 @@ Layout
      - Repair aims for 20 ps and stopped short on this unit (``make pnr``, commit ``ee51e5c``),
        where the release layout kept 22 ps. The slack is positive, so the layout passes, but it
        leaves little room for the wires between units that are not laid out.
-   * - The configuration store and calendar were last laid out on the sources of commit
-       ``97bfcb2``.
-     - Since then the one-port RAM wrapper gained a choice of ``fakeram_256x64`` tiles for words of
-       up to 64 bits, for the polar decoder's job buffers. The store's 128-bit table RAM keeps
-       ``fakeram_256x128``, now one generate level deeper in the hierarchy. Neither unit was laid
-       out again.
    * - The fast corner times the memories with slow-corner data.
      - The platform's memories have a single Liberty view.
    * - Equivalence is proved unit by unit, and the gate-level tests are functional.
@@ -177,13 +171,16 @@ Verification
      - M06 (plan issue), M22 (pending list), M38 (tracker), M49 (Y datapath) and M55 (set-up) are
        found only at their recorded line, so an edit above them makes them gone and fails
        ``make mutants`` until the line number is updated.
-   * - The coverage build of the budget unit bench sets most of the CI time, and coverage runs the
-       random tests shortened.
-     - One generated file of the converted bench compiles for about 800 s on one core, and
-       ``make ci`` starts it first. A converted flagship random run covers about 15 us of simulated
-       time a second, so coverage runs two shards of 400 slots (``dv/coverage/plusargs.list`` and
-       ``skip.list``). The macro form of the memory wrapper bench is left out of coverage, because
-       it needs its define when the bench is built.
+   * - Coverage runs the random tests shortened, and leaves out runs that add nothing to it.
+     - A converted flagship random run covers about 15 us of simulated time a second, so coverage
+       runs one shard of 400 slots (``dv/coverage/plusargs.list``). Eight more planner runs were
+       measured to add no line, branch or cover point to the others, and run in ``make test``
+       only (``dv/coverage/skip.list``). The macro form of the memory wrapper bench is left out of
+       coverage, because it needs its define when the bench is built.
+   * - The planner's top-level bench still calls every test from one process.
+     - The budget and decoder benches give each test a process of its own, so that Verilator
+       compiles each test as a function of its own. The top-level bench was left as it is, and its
+       two coverage builds compile its tests as one large function at ``-O0``.
    * - The proofs of ``make formal`` have wall-clock limits.
      - On a heavily loaded machine ``cover_roll`` once reached its limit of 1,200 s, which fails the
        run. Inside ``make ci`` on this machine it took 635 s.
@@ -275,6 +272,18 @@ Implementation
        read registers of the same edge.
      - The clock gate is a black box in that check. The gate latches its enable while the clock is
        low, so the enable settles before the edge it gates. The planner shows the same warnings.
+   * - The logic of ``cal_polar_decoder`` and the wires between its units are not laid out.
+     - The decoder is past 40,000 cells, so each unit is laid out alone and the SDC's port budget
+       stands in for the wires, among them 5,000 table wires between the search and the core. The
+       layout estimate at synthesis leaves 2 ps on the path from the core's idle term through the
+       top's enable logic to ``unit_clk_en[2]`` (``make synth``, commit ``1657b55``), which is
+       logic that the unit layouts do not contain.
+   * - The decoder's core was laid out on commit ``6e3a04f``.
+     - A proof of equivalence carries its routed netlist to the RTL of ``1657b55``. The other
+       decoder units were laid out on ``1657b55``. The RTL of the release differs from ``1657b55``
+       only in elaboration checks of the top, a type default of the schedule and comments.
+   * - The decoder's gate-level test is a 100-job random run.
+     - ``clean_set`` had not ended after 17 minutes on the netlist and runs on the RTL only.
    * - ``pready`` still depends on the reset pin through a gate.
      - No port takes or offers a transfer while the pin or its synchronized copy holds reset, as
        the specification states, so the pin masks the registered ``pready``. ``prdata`` and
@@ -326,6 +335,24 @@ Verification
        setup phases, which APB4 does not allow. The decoder's two waived rows are M67 and M73.
        M79 and M80 are killed by the hold assertions of the selection's output slots and of the
        leaf values, which check the power rule that removed paths hold their operands.
+   * - Ties at the eighth place of the selection are confirmed at the ports only for all-zero soft
+       bits (``select_tie``) and saturated metrics (``metric_limit``).
+     - The model does not report ties. The RTL cover point ``cov_select_tie_last`` shows the tie
+       under ``make coverage``.
+   * - Both job buffers taken and both response entries full are inferred at the ports.
+     - ``job_buffers`` holds a packet for at least 100 cycles with its request waiting, and
+       ``entries_full`` holds ``rsp_ready`` low while jobs finish. ``cov_job_buffers_full`` and
+       ``cov_entries_full`` confirm them under ``make coverage``.
+   * - A register read that meets a counted event in its setup or access cycle is checked only by
+       the register bench.
+     - The ports of the top do not show the cycle of an event.
+   * - The cancel of a size still in preparation (``cal_polar_search.sv``, state ``WalkPrepare``)
+       is reached by no test.
+     - It needs a size found while the next size's set-up or rate recovery still runs. These lines
+       count against the decoder's coverage figure.
+   * - A covergroup in the decoder's top-level bench stops Verilator 5.052 with an internal error
+       unless the ``std`` package is imported.
+     - ``cal_polar_coverage`` imports it.
    * - M76 and M80 name text that occurs more than once in ``cal_polar_core.sv``.
      - They are found only at their recorded line, like the five planner rows above.
    * - An error reported at elaboration counts as a kill in ``make mutants``.

@@ -34,6 +34,10 @@ module tb_budget_env #(
     active = (cces_arg == Cces);
     while (active) begin
       #1.176;
+      // The latch is open while the clock is low, so it passes the enable as it stands just
+      // before the rising edge. A reset that sets the enables in the low phase clocks the units.
+      budget_en_latched = budget_en;
+      tracker_en_latched = tracker_en;
       clk = 1'b1;
       budget_clk = budget_en_latched;
       tracker_clk = tracker_en_latched;
@@ -41,8 +45,6 @@ module tb_budget_env #(
       clk = 1'b0;
       budget_clk = 1'b0;
       tracker_clk = 1'b0;
-      budget_en_latched = budget_en;
-      tracker_en_latched = tracker_en;
     end
   end
 

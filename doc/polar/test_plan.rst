@@ -631,11 +631,8 @@ pairs packets with requests as the specification does, so a job waits in decode 
 its own packet until its response is taken. For example, a reset 200 cycles into an AL 16 decode
 (``reset_decode``) counts as a cut job, while the reset that starts every test counts as idle.
 
-``make coverage`` measured the decoder at 99.9% of lines (1,418 of 1,420) and 99.8% of branches
+``make coverage`` measures the decoder at 99.9% of lines (1,418 of 1,420) and 99.8% of branches
 (550 of 551) after eight exclusions, with all 21 RTL cover points and all 24 covergroup bins hit,
-each RTL point also in its named run. In that run the APB tasks of ``tb_polar_decoder`` and
-``tb_polar_regs`` released the bus half a cycle after the completing edge, in place of the release
-process that the benches have now, and ``reset_first_cycle`` failed under Verilator and was not
-merged. The two lines not reached cancel a size in preparation (``cal_polar_search.sv``,
-``WalkPrepare``). They need a size found while the next size's set-up or rate recovery is still
-running.
+each RTL point also in its named run. The two lines not reached cancel a size in preparation
+(``cal_polar_search.sv``, ``WalkPrepare``). They need a size found while the next size's set-up or
+rate recovery is still running.

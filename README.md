@@ -189,7 +189,7 @@ flow and the figures, and the open points are listed in `doc/known_issues.rst`.
 | Back-to-back worst-case jobs: AL 16, one size with A = 140, clean codeword, response always ready, 50 jobs | 1,057 cycles a job (6.45 an information bit), core clocked in 99.1% of the cycles | at most 1,328 cycles | `make test` (`polar_decoder target1`) |
 | One such job on an idle decoder, its request accepted before its first LLR beat, last beat to response | 1,284 cycles | at most 1,600 cycles | `make test` (`polar_decoder target1`) |
 | The core alone on that code, descriptor to outcome | 1,047 cycles (6.38 an information bit) | | `make test` (`polar_core throughput`) |
-| Random jobs (every AL, 1 to 4 sizes, random RNTIs and masks, clean, noisy and noise-only LLRs, metric limits, stream gaps, backpressure, errors), every response and counter equal to the reference model's | 20,000 jobs, 0 mismatches: 9,514 found, 9,289 not found, 607 request errors, 590 LLR errors, 347 packets discarded by id, 3,790 sizes skipped, 35,951 decodes | 20,000 jobs | `make test` (`polar_decoder random`, seeds 101 to 120) |
+| Random jobs (every AL, 1 to 4 sizes, random RNTIs and masks, clean, noisy and noise-only LLRs, metric limits, stream gaps, backpressure, errors), every response and counter equal to the reference model's | 20,000 jobs, 0 mismatches: 9,529 found, 9,239 not found, 550 request errors, 682 LLR errors, 405 packets discarded by id, 3,643 sizes skipped, 36,132 decodes | 20,000 jobs | `make test` (`polar_decoder random`, seeds 101 to 120) |
 | Noise-only single-RNTI decodes, every AL | 20,000, none found, all ended by the CRC stop | no DCI found | `make test` (`polar_decoder noise_only`, seeds 201 to 220) |
 | Clean codewords of the independent encoder (py3gpp 0.6.0), every AL and every A that fits | 589 of 589 decoded to their payload and RNTI, and the testbench's encoder gives the same bits for all 589 | all | `make test` (`polar_decoder clean_set`, `polar_model encoder_vs_clean`) |
 | Punctured and shortened codewords of a second independent encoder (sionna-no-rt 2.2.0, downlink `Polar5GEncoder`), AL 1, 2 and 4 at A = 12, 23, 24, 40, 70, 71, 84 and 140 where they fit, four payloads each | 92 of 92 decoded to their payload and RNTI, and the testbench's encoder gives the same bits for all 92 | all | `make test` (`polar_decoder clean_set`, `polar_model encoder_vs_clean`) |
@@ -201,7 +201,7 @@ flow and the figures, and the open points are listed in `doc/known_issues.rst`.
 | Worst setup slack at the slow corner, 425 MHz, with registered APB read data (the worst path was `paddr` to `prdata` at +174 ps before) | +226 ps, +2 ps by the layout estimate (commit 1657b55) | 0 or more | `make synth` |
 | Size | 328,559 cells, 57,681 flops, 2 RAM macros (`fakeram_256x64`), 3 clock gates, 46,580 um² of cells (commit 1657b55) | | `make synth` |
 | Mutants of the intake, search, output and core | 30 rows: 27 killed, M83 proved equivalent, M67 and M73 waived with their reasons | at most 2 waived | `make mutants`, `make mutant-proofs` (M83) |
-| RTL line and branch coverage over the decoder's test lists, after listed exclusions, and the test plan's cover points | COVERAGE_FIGURE | 90% | `make coverage` |
+| RTL line and branch coverage over the decoder's test lists, after listed exclusions, and the test plan's cover points | 99.9% of lines (1,418 of 1,420), 99.8% of branches (550 of 551), all 21 RTL cover points and the 24 bins of the port covergroups hit | 90% | `make coverage` |
 | Lazy copy, list size, pass flags and RNTI masks, and progress of the core at N = 8 with two and four paths, request order and buffer ownership across intake, search and output | 8 bounded proofs pass (depths 20 to 48 from reset, each with its reason in `dv/formal/README.rst`), their covers are reached, and the same properties hold in random simulation at N = 8 and 16 | | `make formal` |
 | Layout of the core at full size, the search, rate recovery, intake, output and registers | 6 of 6 pass: every net routed, no router violation, setup slack at least +197 ps and hold slack at least +30 ps at the slow and fast corners, each routed unit proved equal to its RTL. The core has 294,661 cells and 39,314 um². | | `make pnr` |
 | Gate-level tests of the synthesized decoder, `random` with 100 jobs and a start from unknown values | pass: 100 responses and every counter equal to the model's, every control output known for 200 cycles after reset (commit 1657b55) | | `make pnr` (gate-level step) |

@@ -306,6 +306,12 @@ Verification
        generator adds those two steps. The package's puncturing pattern and its extra frozen range
        differ slightly from the standard's text, which changes no information set at AL 1, 2 or 4
        for any A (checked by the generator for A = 12 to 140).
+   * - ``.ci/run`` takes 189 processor minutes against the 180 aimed at, 27 minutes of wall time on
+       eight cores.
+     - The decoder's closure added its coverage builds and runs, its proofs and the core's mutant
+       rows to a run of 219 processor minutes. The cuts made are listed in ``tools/README.rst``.
+       The largest remaining cost is the planner's top-level bench, which still calls every test
+       from one process, so its two coverage builds each compile one large function at ``-O0``.
    * - The decoder's proofs are bounded.
      - ``make formal`` proves each property to the depth that ``dv/formal/README.rst`` gives, with
        the reason for each. K-induction of the lazy-copy property did not close and ABC's pdr had

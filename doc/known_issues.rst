@@ -306,7 +306,7 @@ Verification
        generator adds those two steps. The package's puncturing pattern and its extra frozen range
        differ slightly from the standard's text, which changes no information set at AL 1, 2 or 4
        for any A (checked by the generator for A = 12 to 140).
-   * - ``.ci/run`` takes 189 processor minutes against the 180 aimed at, 27 minutes of wall time on
+   * - ``.ci/run`` takes 186 processor minutes against the 180 aimed at, 26 minutes of wall time on
        eight cores.
      - The decoder's closure added its coverage builds and runs, its proofs and the core's mutant
        rows to a run of 219 processor minutes. The cuts made are listed in ``tools/README.rst``.

@@ -67,7 +67,9 @@ takes the records that it uses as type parameters with the package records as de
 synthesized alone is the shipped one. The core also takes the largest code length as ``LogMaxN``,
 which the top sets to 9, and the proofs set to 3 or 4.
 
-The top refuses, at elaboration, a configuration outside these values:
+Elaboration refuses a configuration outside these values. The core checks its own sizes and
+widths (list size, elements per path, RNTIs, and the channel, internal, metric and limit widths
+against each other), so it refuses them wherever it is built, and the top checks the rest:
 
 .. list-table::
    :header-rows: 1
@@ -114,7 +116,7 @@ The top refuses, at elaboration, a configuration outside these values:
      - The metric's largest value is above every limit
 
 The top also refuses ``req_t`` and ``rsp_t`` whose widths, or those of their fields that follow the
-configuration, differ from the records that ``CAL_POLAR_TYPEDEF_PORTS`` builds from ``Cfg``. Both
+configuration, differ from the records that ``CAL_POLAR_TYPEDEF_PORTS`` builds from ``Cfg``. These
 checks stand outside any ``ifndef SYNTHESIS``, so synthesis refuses the same builds as simulation.
 
 Lint and elaboration (``make lint``, ``make elab``) also check the top at a second configuration

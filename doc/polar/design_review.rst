@@ -89,8 +89,9 @@ same form.
        passed the top's configuration check. Only the core's own width check refused it, and that
        check sat in the simulation-only block, so synthesis built a core whose metrics wrap.
      - medium
-     - The top's elaboration check, outside the simulation-only block, refuses every width that
-       the core cannot hold, with the rules in the architecture's configuration table.
+     - The core's own checks of its sizes and widths stand outside the simulation-only block, so
+       every flow that builds the core refuses them, and the top checks the fields that the other
+       units need. The rules are in the architecture's configuration table.
      - ``make elab`` of both decoder tops, and the configuration of ``polar_decoder_l4``
    * - R4
      - A top built with two sizes and four RNTIs but the shipped ``req_t`` and ``rsp_t`` elaborated

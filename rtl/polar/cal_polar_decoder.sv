@@ -57,17 +57,13 @@ module cal_polar_decoder #(
   localparam int unsigned BufferWidth = LlrsPerBeat * Cfg.LlrBits;
   localparam int unsigned RowW = MaxLogN - $clog2(Cfg.PePerPath);
 
-  // Configurations that the units are built for. Sizes is a power of two so that no size index
-  // reads past its array, and one RNTI would give the core's RNTI index no bits. A channel LLR
-  // stays above the most negative internal value, a row's penalty fits the metric, and the
-  // metric's largest value is above every limit.
-  localparam int unsigned PenaltyW = Cfg.IntBits - 1 + $clog2(Cfg.PePerPath);
-
+  // Configurations that the units around the core are built for. Sizes is a power of two so that
+  // no size index reads past its array, and BUILD holds the counts. The core refuses the sizes and
+  // widths that it cannot hold itself.
   if (Cfg.LlrBits != 8 || Cfg.ChanBits < 2 || Cfg.ChanBits > Cfg.LlrBits
-      || !(Cfg.Sizes inside {1, 2, 4}) || Cfg.Rntis < 2 || Cfg.Rntis > 15 || Cfg.IntBits > 15
+      || !(Cfg.Sizes inside {1, 2, 4}) || Cfg.Rntis > 15 || Cfg.IntBits > 15
       || !(Cfg.ListSize inside {2, 4, 8}) || !(Cfg.PePerPath inside {4, 8, 16})
-      || Cfg.ChanBits >= Cfg.IntBits || PenaltyW > Cfg.MetricBits || Cfg.LimitBits < 1
-      || Cfg.LimitBits >= Cfg.MetricBits) begin : g_config_error
+      || Cfg.LimitBits < 1) begin : g_config_error
     $error("cal_polar_decoder: configuration out of range");
   end
 

@@ -544,7 +544,6 @@ module cal_polar_core #(
     end
   end
 
-`ifndef SYNTHESIS
   // Sizes: lists and rows of a power of two from 2, and at least two channel rows
   if (NumPaths < 2 || (NumPaths & (NumPaths - 1)) != 0 || NumPe < 2 || (NumPe & (NumPe - 1)) != 0
       || LogMaxN <= PeLog || NumRntis < 2) begin : g_size_check
@@ -568,6 +567,7 @@ module cal_polar_core #(
         LimitW
     );
   end
+`ifndef SYNTHESIS
 
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(

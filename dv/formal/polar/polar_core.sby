@@ -35,8 +35,8 @@ reach: abc bmc3
 cover: smtbmc yices
 
 [script]
-n8l2: read_slang -DFORMAL -G LogMaxN=3 -G ListSize=2 -G PePerPath=4 -G IntBits=8 -G TagWrites=1 -G DecodeBound=45 --top cal_polar_formal_core cal_bits_pkg.sv cal_polar_pkg.sv cal_polar_tables_pkg.sv cal_polar_core_pkg.sv cal_polar_select.sv cal_polar_paths.sv cal_polar_sched.sv cal_polar_pe.sv cal_polar_llr_mem.sv cal_polar_psum.sv cal_polar_metric.sv cal_polar_core.sv cal_polar_formal_core.sv
-n8l4: read_slang -DFORMAL -G LogMaxN=3 -G ListSize=4 -G PePerPath=4 -G IntBits=8 -G TagWrites=1 -G DecodeBound=45 --top cal_polar_formal_core cal_bits_pkg.sv cal_polar_pkg.sv cal_polar_tables_pkg.sv cal_polar_core_pkg.sv cal_polar_select.sv cal_polar_paths.sv cal_polar_sched.sv cal_polar_pe.sv cal_polar_llr_mem.sv cal_polar_psum.sv cal_polar_metric.sv cal_polar_core.sv cal_polar_formal_core.sv
+n8l2: read_slang -DFORMAL -G LogMaxN=3 -G ListSize=2 -G PePerPath=4 -G IntBits=8 -G MetricBits=9 -G TagWrites=1 -G DecodeBound=45 --top cal_polar_formal_core cal_bits_pkg.sv cal_polar_pkg.sv cal_polar_tables_pkg.sv cal_polar_core_pkg.sv cal_polar_select.sv cal_polar_paths.sv cal_polar_sched.sv cal_polar_pe.sv cal_polar_llr_mem.sv cal_polar_psum.sv cal_polar_metric.sv cal_polar_core.sv cal_polar_formal_core.sv
+n8l4: read_slang -DFORMAL -G LogMaxN=3 -G ListSize=4 -G PePerPath=4 -G IntBits=8 -G MetricBits=9 -G TagWrites=1 -G DecodeBound=45 --top cal_polar_formal_core cal_bits_pkg.sv cal_polar_pkg.sv cal_polar_tables_pkg.sv cal_polar_core_pkg.sv cal_polar_select.sv cal_polar_paths.sv cal_polar_sched.sv cal_polar_pe.sv cal_polar_llr_mem.sv cal_polar_psum.sv cal_polar_metric.sv cal_polar_core.sv cal_polar_formal_core.sv
 n8: read_slang -DFORMAL -G LogMaxN=3 -G ListSize=4 -G PePerPath=4 -G DecodeBound=45 --top cal_polar_formal_core cal_bits_pkg.sv cal_polar_pkg.sv cal_polar_tables_pkg.sv cal_polar_core_pkg.sv cal_polar_select.sv cal_polar_paths.sv cal_polar_sched.sv cal_polar_pe.sv cal_polar_llr_mem.sv cal_polar_psum.sv cal_polar_metric.sv cal_polar_core.sv cal_polar_formal_core.sv
 prep -top cal_polar_formal_core
 

@@ -37,8 +37,8 @@ Performance and implementation
 
    * - Issue
      - Reason
-   * - A Y jump after a long gap takes up to about 370 cycles per CORESET, not the 210 of the
-       plan.
+   * - A Y jump after a long gap takes up to about 370 cycles per CORESET, not the 210 cycles
+       first estimated.
      - Each modular multiply takes 18 cycles plus one per set multiplier bit, and the remainders
        of the five levels take 17 more. Target 1 still holds with this (``target1`` variant (c)).
    * - The tracker's decision compares take a popcount of stage C flops, not flops directly.
@@ -107,7 +107,7 @@ Verification
      - Reason
    * - The proof of admission and rollback is bounded, and only one configuration reaches a
        rollback.
-     - Each task checks 30 to 46 cycles from reset at small sizes (two cells, 16 CCEs per
+     - Each task checks 30 to 44 cycles from reset at small sizes (two cells, 16 CCEs per
        occasion, a 16-entry pending list, three of the ten sets, candidate limits of at most 8).
        That covers one plan up to the first decision of each carrier and the start of the second
        carrier. Only the roll tasks, with one set for each carrier, reach a whole rollback, and the
@@ -123,7 +123,7 @@ Verification
      - It waits at most 64 slots for a job, with results held. Skips already scheduled when the
        wait starts can mute the user-specific sets for up to 27 slots (a delay of up to 15 and a
        drawn duration of up to 12), and a drawn cell may have few slots with a set on time. None
-       of the 28 runs tried (seeds 8, 9 and 201 to 216 over the two builds) took this path.
+       of the runs tried (seeds 8 and 9 of the test list and seeds 201 to 216) took this path.
    * - The ports do not show that the parts of ``small_parts_burst`` reach the hash engine as a
        burst, or that ``sched_own_overflow_mmax`` never fetches cell 0's dropped parts.
      - The tests check the jobs, CE requests and outcomes that follow. The long *Y* jump is seen
@@ -233,7 +233,8 @@ Features and targets
        multiple of 16 as the limit: the smallest limits that save work (240 and 480) cost 0.162 dB
        and 0.108 dB. On the RTL (``make test``, ``early_stop``, 200 noise-only jobs a code) the
        chosen limits 256 and 496 give 303.8 and 770.4 core cycles a decode with and without the
-       limit. Limits of 144 and 352 reach 50.5% and 56.3%, at a cost well above 0.1 dB. The two
+       limit. Limits of 144 and 352 reach 50.5% and 56.3%, at a cost well above 0.1 dB
+       (``make polar-sweep``). The two
        ``early_stop`` lines are listed in ``dv/known_failures.list``.
    * - Only the shipped configuration is simulated. The configuration of ``make lint`` and
        ``make elab`` is checked by lint and elaboration alone, and the core at small sizes by its
@@ -243,7 +244,8 @@ Features and targets
        the RTL's assertions.
    * - A configuration must have at least two RNTIs, and 1, 2 or 4 sizes.
      - With one RNTI the core's RNTI index has no bits, and at three sizes the search's arrays
-       indexed by size can be read past their end. The top refuses these values at elaboration.
+       indexed by size can be read past their end. Elaboration refuses these values (the core a
+       single RNTI, the top three sizes).
    * - At the small sizes of the proofs a code cannot hold all A payload bits.
      - Payload bits that are no information bit keep old values in the outcome. The shipped codes
        always hold K = A + 24 bits, so this never shows there.
@@ -253,7 +255,7 @@ Features and targets
        there.
    * - The core takes a new descriptor only once its outcome has been taken, which costs one
        cycle a decode.
-     - Target 1 holds at 1,057 cycles a job.
+     - Target 1 holds at 1,057 cycles a job (``make test``, ``polar_decoder target1``).
 
 Implementation
 ~~~~~~~~~~~~~~
@@ -281,7 +283,8 @@ Implementation
    * - The decoder's core was laid out on commit ``6e3a04f``.
      - A proof of equivalence carries its routed netlist to the RTL of ``1657b55``. The other
        decoder units were laid out on ``1657b55``. The RTL of the release differs from ``1657b55``
-       only in elaboration checks of the top, a type default of the schedule and comments.
+       only in elaboration checks of the top and of the core, a type default of the schedule and
+       comments.
    * - The decoder's gate-level test is a 100-job random run.
      - ``clean_set`` had not ended after 17 minutes on the netlist and runs on the RTL only.
    * - ``pready`` still depends on the reset pin through a gate.

@@ -276,8 +276,8 @@ Counting them
 -------------
 
 ``make coverage`` builds both tops and the unit benches under Verilator with line and user
-coverage, runs every test of the two lists (the long tests shortened as
-``dv/coverage/plusargs.list`` gives) and merges the data of the passing runs. The report
+coverage, runs the tests of the lists except those of ``dv/coverage/skip.list``, each named there with its
+reason (the long tests shortened as ``dv/coverage/plusargs.list`` gives) and merges the data of the passing runs. The report
 (``report.txt`` in the coverage folder) lists every point with its hits over all runs and its
 hits in the run that the list names, for example::
 

@@ -1,9 +1,10 @@
 # ASAP7 libraries for synthesis at the slow corner
 
-# The layout flow's folder comes from the environment. Only synthesis and layout need it.
-ifneq ($(filter synth pnr,$(MAKECMDGOALS)),)
+# The layout flow's folder comes from the environment. Only synthesis, layout and the mutants'
+# equivalence proofs need it.
+ifneq ($(filter synth pnr mutant-proofs,$(MAKECMDGOALS)),)
   ifeq ($(strip $(FLOW_HOME)),)
-    $(error FLOW_HOME is not set: make synth and make pnr take the ASAP7 platform from the OpenROAD-flow-scripts flow folder it names)
+    $(error FLOW_HOME is not set: make synth, make pnr and make mutant-proofs take the ASAP7 platform from the OpenROAD-flow-scripts flow folder it names)
   endif
 endif
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7

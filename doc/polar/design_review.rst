@@ -80,8 +80,9 @@ same form.
        decode, with the input and output delays of both ports on it. It was the decoder's worst
        path at synthesis (+174 ps).
      - medium
-     - The registers sample the addressed register at the end of the setup phase, and ``prdata``,
-       ``pslverr`` and ``pready`` leave from flops. A transfer still takes two cycles.
+     - The registers sample the addressed register at the end of the setup phase, so ``prdata``
+       and ``pslverr`` leave from flops and ``pready`` from a flop masked by the reset. A transfer
+       still takes two cycles.
      - ``polar_regs`` cases of back-to-back reads and writes and of a read in the first cycle after
        reset, and the worst path of the synthesis notes
    * - R3
@@ -108,4 +109,5 @@ same form.
      - low
      - The core package holds the shipped operation record as the schedule's default. The core
        still passes its own record.
-     - Elaboration of ``cal_polar_sched`` alone (slang and Verilator)
+     - Elaboration of ``cal_polar_sched`` alone with slang and Verilator, run once when the fault
+       was fixed. No make target builds the unit alone.

@@ -4,9 +4,9 @@ Polar decoder interface specification
 The polar decoder (``cal_polar_decoder``) takes one PDCCH candidate at a time as a request and a
 packet of soft bits. It tries the DCI sizes that the request lists, in order, with a CRC-aided
 successive-cancellation list decoder of list size 8, and answers each request with the DCI it
-found or with none. It inverts the downlink DCI chain of TS 38.212 (sections 5.3.1, 5.4.1 and
-7.3): CRC24C over 24 leading ones and the payload, the last 16 CRC bits scrambled with the RNTI,
-the distributed-CRC interleaver, the polar code with no parity-check bits, the sub-block
+found or with none. It inverts the downlink DCI chain of TS 38.212, "NR; Multiplexing and
+channel coding" (sections 5.3.1, 5.4.1 and 7.3): CRC24C over 24 leading ones and the payload,
+the last 16 CRC bits scrambled with the RNTI, the distributed-CRC interleaver, the polar code with no parity-check bits, the sub-block
 interleaver and bit selection, and no coded-bit interleaver. The LLRs it receives are already
 descrambled.
 

@@ -14,6 +14,39 @@ packet is well formed. The testbench also applies the search rules of the specif
 the model's per-size decode (``ref_code``, ``ref_rate_recover``, ``ref_decode``) and fails the
 test where the two disagree, so a fault in the model's search is caught too.
 
+Targets
+-------
+
+Two decoders, one for each decode lane of the planner, must keep up with 80 blind decodes in a
+slot of 53,125 cycles. The tests below measure these four targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Target
+     - Name
+     - Figure
+   * - 1
+     - Throughput and latency
+     - Back-to-back worst-case jobs (AL 16, one size with A = 140, a clean codeword, response always
+       ready) take at most 1,328 cycles each on average over 50 jobs. One such job on an idle
+       decoder, its request accepted before its first LLR beat, answers within 1,600 cycles of its
+       last LLR beat.
+   * - 2
+     - Exactness
+     - Over 20,000 random jobs every response equals the model's, every clean codeword of the
+       independent encoders decodes to its payload and RNTI, and 20,000 noise-only single-RNTI
+       decodes find no DCI.
+   * - 3
+     - Fixed-point loss
+     - In AWGN with QPSK LLRs, at most 0.25 dB worse at BLER 1% than the same algorithm in
+       floating point without saturation, for A = 40 at AL 2 and A = 140 at AL 8.
+   * - 4
+     - Early stop
+     - On noise-only jobs of those two codes, with a metric limit that costs at most 0.1 dB at
+       BLER 1%, the core spends at most 60% of the cycles that it spends with the limit off.
+
 Testbench
 ---------
 
@@ -171,7 +204,9 @@ Tests
      - The 589 clean codewords of ``dv/polar/tests/cases/clean_codewords.txt``, made by an
        independent implementation of the chain, sent at amplitude 40 under a random RNTI slot
        among random RNTIs. Every response must carry the file's payload and that slot, which ties
-       the decoder to the independent encoder and not only to the model.
+       the decoder to the independent encoder and not only to the model. The 92 punctured and
+       shortened codewords of ``dv/polar/tests/cases/sionna_codewords.txt`` (sionna-no-rt 2.2.0)
+       follow under the same checks.
    * - ``four_sizes``
      - Jobs of four sizes. The DCI is at the last size at AL 1 (every size punctured) and AL 8,
        and at the second at AL 2 (every size shortened) and AL 16, so rate recovery serves every
@@ -199,7 +234,7 @@ Tests
        and ``STATUS`` must read not idle with a response valid. Then the sink takes everything in
        order.
    * - ``target1``
-     - Target 1 of the plan, below.
+     - Target 1, below.
    * - ``random``
      - Random jobs against the model, below. ``+JOBS=`` sets the count of a line.
    * - ``noise_only``
@@ -555,7 +590,7 @@ noise-only decodes of each code, on average after information bit 37.6 of 64 (A 
 allowed cost. Before the CRC stop ends it, the lowest metric of a noise-only list rarely exceeds the
 winner's metric of a real DCI near BLER 1%, so a limit that stops noise-only decodes earlier also
 rejects real ones. The smallest limits that save anything (240 and 480) already cost 0.162 dB and
-0.108 dB, and a work ratio of 60% needs a limit of about 150 (A = 40) or 352 (A = 140), whose BLER
+0.108 dB, and a work ratio of 60% needs a limit of 144 (A = 40) or 352 (A = 140), whose BLER
 stays above 1% over the whole grid that was run. Target 4 is therefore missed on the model's proxy,
 and it is a known issue. On the limit lines of ``results.txt`` an Es/N0 of 99 means that the curve
 did not cross 1% within the points run.
@@ -594,6 +629,9 @@ Most tests run as in ``make test``. These differ:
    * - every ``polar_model`` test
      - not run
      - The model bench holds no RTL module.
+   * - ``polar_core_small``, seeds 1 and 2
+     - not run
+     - The same RTL as the shipped core at small sizes, whose own runs count its lines.
 
 The cover points are those of the table above. Each RTL label is listed in
 ``dv/coverage/cover_points.list`` with the run meant to hit it. The points without a label are

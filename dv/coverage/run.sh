@@ -24,10 +24,10 @@ verilate() {
   && [ -x "$out/build/$build/Vsim" ]
 }
 
-# The simulator's runtime library (about 23 CPU seconds) is compiled once, for an empty top with
-# the options of every build, and copied into each build after its verilation. The copies are
-# newer than the build's makefile, so its make takes them as they are. A build whose copy is
-# missing compiles the library itself.
+# Verilator's runtime library (23 to 27 CPU seconds in make coverage) is compiled once, for an
+# empty top with the options of every build, and copied into each build after its verilation. The
+# copies are newer than the build's makefile, so its make takes them as they are. A build whose
+# copy is missing compiles the library itself.
 runtime_one() {
   local began=$SECONDS dir="$out/build/runtime" cpu="$out/log/build_runtime.cpu"
   mkdir -p "$dir"

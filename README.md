@@ -102,8 +102,8 @@ wrappers of `rtl/lib` with the planner.
   path-metric limit, and LLR packets of 108 x AL soft bits paired with them in order and by the
   job id in `tuser`. A packet with another id is discarded and counted.
 - N, rate matching, the pre-frozen set and the information set worked out per size from the rules
-  of TS 38.212, with the information set found by a scan of the reliability sequence at eight
-  entries a cycle. Rate recovery at eight soft bits a cycle into two channel buffers.
+  of TS 38.212 ("NR; Multiplexing and channel coding"), with the information set found by a scan
+  of the reliability sequence at eight entries a cycle. Rate recovery at eight soft bits a cycle into two channel buffers.
 - One shared successive-cancellation schedule for eight paths with 16 min-sum elements each,
   all-frozen subtrees skipped, a three-cycle decision step and lazy copy of the path LLR memories.
 - A distributed CRC per path with a pass flag and an RNTI mask, absolute saturating metrics, and
@@ -111,11 +111,11 @@ wrappers of `rtl/lib` with the planner.
 - The next size and the next job prepared while the current one decodes, responses in request
   order under backpressure, request and LLR errors answered in order, and sizes with K > E skipped.
 - Three clock-gated units, saturating counters, an interrupt and a C register header
-  (`include/cal_polar_regs.h`). Register reads are sampled in the setup phase, so `prdata`,
-  `pready` and `pslverr` leave from flops with no wait state.
+  (`include/cal_polar_regs.h`). Register reads are sampled in the setup phase, so `prdata` and
+  `pslverr` leave from flops and `pready` from a flop masked by the reset, with no wait state.
 - One configuration struct (`Cfg`) sets the list size, elements per path, sizes, RNTIs and every
   width of each unit, and the records between units are built from it by the macros of
-  `rtl/polar/cal_polar_typedef.svh`. The top refuses a configuration or a port record that the
+  `rtl/polar/cal_polar_typedef.svh`. Elaboration refuses a configuration or a port record that the
   units cannot hold. One build ships, with the values of `cal_polar_pkg::PolarCfg`.
 
 The specification is `doc/polar/interface.rst`. `doc/polar/architecture.rst` explains the units,
@@ -141,9 +141,9 @@ make mutant-proofs # equivalence proofs of the mutants that no test can kill, ou
 make polar-sweep # fixed-point loss and early stop of the decoder's model, outside CI
 ```
 
-`.ci/run` runs `make ci`. The tools that each step uses, and their versions, are listed in
-`tools/README.rst`. `make synth` and `make pnr` need `FLOW_HOME` set to the flow folder of
-OpenROAD-flow-scripts, and the other targets do not.
+`.ci/run` runs `make check-tools` and `make ci`. The tools that each step uses, and their versions, are listed in
+`tools/README.rst`. `make synth`, `make pnr` and `make mutant-proofs` need `FLOW_HOME` set to the flow
+folder of OpenROAD-flow-scripts, for the platform's libraries, and the other targets do not.
 
 ## Measured results
 
@@ -167,11 +167,11 @@ reduced build is one tick of its one cell.
 | Random slots, reduced build | 20,001 slots, 8,452 plans, 188,733 jobs, 465,196 CE requests, 0 mismatches, 1,943 slots with a drop, 1,624 with a rollback, 1,318 with a common overflow | 20,000 slots | `make test` (`random_slots`, seed 20) |
 | Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.262% for the union, emitter and feedback, 0.196% store, 0 for the rest (the calendar's stamp counter steps in 2.9%) | under 1% | `make test` (`idle_slots`) |
 | Hash engine, candidates per cycle over small descriptors with changing N and Mmax, over descriptors of one candidate each and over the target 1 mix, with no idle cycle in any batch | 0.916, 0.838 and 0.976 | one item (candidate or set-end marker) a cycle | `make test` (hash unit bench, `throughput_small`, `throughput_single` and `throughput_target1`, seed 1) |
-| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +242 ps and +272 ps | 0 or more | `make synth` |
-| Flagship size | 147,813 cells, 35,486 flops, 29 RAM macros, 23,157 um² of cells | | `make synth` |
+| Worst setup slack at the slow corner, 425 MHz, flagship and reduced | +242 ps and +272 ps (commit ee51e5c) | 0 or more | `make synth` |
+| Flagship size | 147,813 cells, 35,486 flops, 29 RAM macros, 23,157 um² of cells (commit ee51e5c) | | `make synth` |
 | Mutants | 42 of 43 killed, 1 waived as equivalent with a reason | at most 2 waived | `make mutants` |
 | RTL line and branch coverage over the test lists, after listed exclusions, and the test plan's cover points | 99.6% of lines, 99.2% of branches, every one of the 24 RTL cover points and of the port covergroup bins hit | 90% | `make coverage` |
-| Admission and rollback in the budget engine with the tracker, two carriers at 16 CCEs per occasion | every bounded proof passes (depths 30 to 46 from reset), and the same properties hold in random simulation | | `make formal` |
+| Admission and rollback in the budget engine with the tracker, two carriers at 16 CCEs per occasion | every bounded proof passes (depths 30 to 44 from reset), and the same properties hold in random simulation | | `make formal` |
 | Layout of each unit of both builds | 14 of 14 unit layouts pass: every net routed, no router violation, positive setup and hold slack at the slow and fast corners, and every routed unit proved equal to its RTL (laid out again on the sources of commits 6e3a04f and 1657b55, whose planner RTL is the same as this commit's, with unchanged figures) | | `make pnr` |
 | Gate-level tests of the synthesized netlists, one top-level test and a start from unknown values | pass in both builds (commit ee51e5c) | | `make pnr` (gate-level step) |
 
@@ -210,7 +210,7 @@ flow and the figures, and the open points are listed in `doc/known_issues.rst`.
 whole at full size, because the decoder is past 40,000 cells. The core was laid out on commit
 6e3a04f and its routed netlist proved equal to the RTL of 1657b55, and the other five parts were
 laid out on 1657b55. The RTL of this commit differs from 1657b55 only in elaboration checks of the
-top, a type default of the schedule and comments. The logic of `cal_polar_decoder` and the wires
+top and of the core, a type default of the schedule and comments. The logic of `cal_polar_decoder` and the wires
 between its units are not laid out. `pnr/README.rst` has the flow and the figures.
 
 ## Release

@@ -79,6 +79,10 @@ check-tools:
 	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
+# Lint also elaborates the decoder builds of lint/cal_polar_refusals.sv, each of which must fail
+# with the message on its "refuse" line
+REFUSALS := lint/cal_polar_refusals.sv
+
 lint:
 	@passed=0; failed=0; \
 	for build in $(CHECK_TOPS); do \
@@ -88,6 +92,15 @@ lint:
 	     && slang -q -f $$list --top cal_$$build; then \
 	    passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
+	mkdir -p $(BUILD_DIR)/lint; \
+	sed -n 's/^\/\/ refuse \([a-z0-9_]*\): \(.*\)$$/\1 \2/p' $(REFUSALS) > $(BUILD_DIR)/lint/refusals.txt; \
+	[ -s $(BUILD_DIR)/lint/refusals.txt ] || { echo "no refuse lines in $(REFUSALS)"; failed=$$((failed + 1)); }; \
+	while read -r top message; do \
+	  echo "refuse $$top"; \
+	  if ! slang -q -f lint/polar_decoder_l4.f $(REFUSALS) --top $$top > $(BUILD_DIR)/lint/$$top.log 2>&1 \
+	     && grep -qF "$$message" $(BUILD_DIR)/lint/$$top.log; then \
+	    passed=$$((passed + 1)); else failed=$$((failed + 1)); cat $(BUILD_DIR)/lint/$$top.log; fi; \
+	done < $(BUILD_DIR)/lint/refusals.txt; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 

@@ -118,6 +118,9 @@ against each other), so it refuses them wherever it is built, and the top checks
 The top also refuses ``req_t`` and ``rsp_t`` whose widths, or those of their fields that follow the
 configuration, differ from the records that ``CAL_POLAR_TYPEDEF_PORTS`` builds from ``Cfg``. These
 checks stand outside any ``ifndef SYNTHESIS``, so synthesis refuses the same builds as simulation.
+``make lint`` elaborates the builds of ``lint/cal_polar_refusals.sv`` (three sizes, a limit as wide
+as the metric, the second configuration's records under the shipped ``Cfg``, and a response whose
+``sizes_decoded`` alone differs) and passes only when each fails with its message.
 
 Lint and elaboration (``make lint``, ``make elab``) also check the top at a second configuration
 (``lint/cal_polar_l4_pkg.sv``, wrapper ``lint/cal_polar_decoder_l4.sv``): list size 4, 8 elements
@@ -408,8 +411,8 @@ Registers
 ---------
 
 ``cal_polar_regs`` decodes the 12-bit address in the setup phase and registers the read value and
-the error flag at its end, so ``prdata``, ``pslverr`` and ``pready`` come from flops and no port
-reaches them through logic. The flop behind ``pready`` is set by that sample and marks the next
+the error flag at its end, so ``prdata`` and ``pslverr`` come from flops that no port reaches
+through logic. ``pready`` comes from a flop too, and the top masks it with the reset. The flop behind ``pready`` is set by that sample and marks the next
 cycle as the completing one. An access phase that finds it clear, because its setup phase fell in
 reset, samples in its first cycle and completes in the next. A write acts at the end of its
 completing cycle. Counter writes take priority over the events of that cycle,
@@ -445,8 +448,8 @@ enable would depend on the search enable through ``jb_read`` and the search enab
 enable through ``job_valid``. Every valid and ready that crosses between domains, and every event
 pulse, is masked with the enable of the unit that drives it. A job and the registered intake events
 imply a busy intake, so they are masked with the intake's busy term alone (its idle output
-inverted), which keeps ``req_valid`` and ``llr_tvalid`` off the paths into the search and the
-counters. ``req_ready``, ``llr_tready``, ``rsp_valid`` and ``pready`` are also held low while
+inverted), which keeps ``req_valid`` and ``llr_tvalid`` off the paths into the search and into
+every counter but ``JOBS``, which counts the request handshake itself. ``req_ready``, ``llr_tready``, ``rsp_valid`` and ``pready`` are also held low while
 ``rst_n`` or the synchronized reset is low.
 
 Every gated unit is also clocked while the synchronized reset is low, so ``unit_clk_en`` reads

@@ -4,10 +4,10 @@ Polar decoder design review
 The architecture plan of the polar decoder was reviewed before any design work by engineers who
 had no part in it, working from the requirements and the plan alone. Each row keeps a fault that
 they showed with a concrete case, its severity, the fix that is now in the design, and the test or
-run that covers it. Test names are entries of ``dv/polar/tests.list`` (bench ``polar_decoder``).
-Rows R1 and R2 were found later, when the RTL was read against the requirements, and rows R3 to R5
-when a reviewer who had no part in the fix of R1 worked cases through it. They are kept here in the
-same form.
+run that covers it. Test names are entries of ``dv/polar/tests.list`` and
+``dv/polar/unit_tests.list``. Rows R1 and R2 were found later, when the RTL was read against the
+requirements, rows R3 to R5 when a reviewer who had no part in the fix of R1 worked cases through
+it, and row R6 on a second read of the same change. They are kept here in the same form.
 
 .. list-table::
    :header-rows: 1
@@ -93,7 +93,8 @@ same form.
      - The core's own checks of its sizes and widths stand outside the simulation-only block, so
        every flow that builds the core refuses them, and the top checks the fields that the other
        units need. The rules are in the architecture's configuration table.
-     - ``make elab`` of both decoder tops, and the configuration of ``polar_decoder_l4``
+     - ``make elab`` of both decoder tops, the configuration of ``polar_decoder_l4``, and the
+       refusals ``cal_polar_refuse_sizes`` and ``cal_polar_refuse_limit`` of ``make lint``
    * - R4
      - A top built with two sizes and four RNTIs but the shipped ``req_t`` and ``rsp_t`` elaborated
        without a message. The units cut the 128-bit RNTI field to 64 bits, and the request check
@@ -102,7 +103,8 @@ same form.
      - The top compares ``req_t`` and ``rsp_t``, whole and field by field, with the records that
        ``CAL_POLAR_TYPEDEF_PORTS`` builds from its ``Cfg``, and stops elaboration on a difference.
        The lint configuration now changes the sizes, RNTIs and widths too.
-     - ``make lint`` and ``make elab`` of ``polar_decoder_l4``, whose records are built by the macro
+     - ``make lint`` and ``make elab`` of ``polar_decoder_l4``, whose records are built by the
+       macro, and the refusal ``cal_polar_refuse_records`` of ``make lint``
    * - R5
      - The schedule's operation record defaulted to a plain bit, so the unit did not elaborate on
        its own, unlike every other unit.
@@ -111,3 +113,11 @@ same form.
        still passes its own record.
      - Elaboration of ``cal_polar_sched`` alone with slang and Verilator, run once when the fault
        was fixed. No make target builds the unit alone.
+   * - R6
+     - The top's comparison of the port records left out ``rsp.sizes_decoded``. A response record
+       with two bits there and two more payload bits, under the shipped ``Cfg``, has the shipped
+       width and elaborated without a message, and the search then cut the field.
+     - low
+     - The comparison takes ``sizes_decoded`` too, so it now covers every field whose width
+       follows the configuration.
+     - The refusal ``cal_polar_refuse_decoded`` of ``make lint``

@@ -534,9 +534,10 @@ are complete for every response sent once ``STATUS.idle`` reads 1. ``irq`` is hi
 Register timing
 ~~~~~~~~~~~~~~~
 
-``prdata``, ``pslverr`` and ``pready`` come straight from flops. The decoder looks at ``paddr`` and
-``pwrite`` in the setup cycle of a transfer (``psel`` high, ``penable`` low) and registers the read
-value and the error flag at the end of it. The access phase then lasts one cycle, so a transfer
+``prdata`` and ``pslverr`` come straight from flops, and ``pready`` from a flop masked low while
+``rst_n`` or the synchronized reset is low. The decoder looks at ``paddr`` and ``pwrite`` in the
+setup cycle of a transfer (``psel`` high, ``penable`` low) and registers the read value and the
+error flag at the end of it. The access phase then lasts one cycle, so a transfer
 takes two cycles, and transfers may follow each other with no idle cycle between them.
 
 .. list-table::

@@ -58,7 +58,7 @@ module cal_polar_decoder #(
   localparam int unsigned RowW = MaxLogN - $clog2(Cfg.PePerPath);
 
   // Configurations that the units around the core are built for. Sizes is a power of two so that
-  // no size index reads past its array, and BUILD holds the counts. The core refuses the sizes and
+  // the index of a size in use never reads past its array, and BUILD holds the counts. The core refuses the sizes and
   // widths that it cannot hold itself.
   if (Cfg.LlrBits != 8 || Cfg.ChanBits < 2 || Cfg.ChanBits > Cfg.LlrBits
       || !(Cfg.Sizes inside {1, 2, 4}) || Cfg.Rntis > 15 || Cfg.IntBits > 15
@@ -77,7 +77,7 @@ module cal_polar_decoder #(
 
     localparam req_t CfgReq = '0;
     localparam rsp_t CfgRsp = '0;
-    localparam logic [9:0][15:0] PortW = {
+    localparam logic [10:0][15:0] PortW = {
       16'($bits(port_req_t)),
       16'($bits(req.size_a)),
       16'($bits(req.rnti_mask)),
@@ -87,9 +87,10 @@ module cal_polar_decoder #(
       16'($bits(rsp.size_index)),
       16'($bits(rsp.rnti_index)),
       16'($bits(rsp.metric)),
-      16'($bits(rsp.sizes_skipped))
+      16'($bits(rsp.sizes_skipped)),
+      16'($bits(rsp.sizes_decoded))
     };
-    localparam logic [9:0][15:0] CfgW = {
+    localparam logic [10:0][15:0] CfgW = {
       16'($bits(req_t)),
       16'($bits(CfgReq.size_a)),
       16'($bits(CfgReq.rnti_mask)),
@@ -99,7 +100,8 @@ module cal_polar_decoder #(
       16'($bits(CfgRsp.size_index)),
       16'($bits(CfgRsp.rnti_index)),
       16'($bits(CfgRsp.metric)),
-      16'($bits(CfgRsp.sizes_skipped))
+      16'($bits(CfgRsp.sizes_skipped)),
+      16'($bits(CfgRsp.sizes_decoded))
     };
 
     if (PortW != CfgW) begin : g_port_error
@@ -220,7 +222,8 @@ module cal_polar_decoder #(
 
   // Handshakes between domains, each masked with the enable of the unit it leaves. A job and the
   // registered intake events imply a busy intake, so they are masked with that flop term alone,
-  // which keeps the request and LLR ports off the paths into the search and the counters.
+  // which keeps the request and LLR ports off the paths into the search and into every counter
+  // but JOBS, which counts the request handshake itself.
   logic job_valid_masked;
   logic job_ready_masked;
   logic release_valid_masked;

@@ -33,7 +33,6 @@ package cal_polar_pkg;
   localparam int unsigned NumPe = PolarCfg.PePerPath;
   localparam int unsigned MaxSizes = PolarCfg.Sizes;
   localparam int unsigned NumRntis = PolarCfg.Rntis;
-  localparam int unsigned LlrW = PolarCfg.LlrBits;
   localparam int unsigned ChanW = PolarCfg.ChanBits;
   localparam int unsigned IntW = PolarCfg.IntBits;
   localparam int unsigned MetricW = PolarCfg.MetricBits;
@@ -53,16 +52,20 @@ package cal_polar_pkg;
   localparam int unsigned ReliabilityLen = MaxN;
   localparam int unsigned SubBlocks = 32;
 
+  // Widths of the shipped build, for the testbenches and the model
+  localparam int unsigned ChanRowLlrs = NumPe;
+  localparam int unsigned SizeIdxW = $clog2(MaxSizes);
+  localparam int unsigned RntiIdxW = $clog2(NumRntis);
+  localparam int unsigned PathW = $clog2(NumPaths);
+  localparam int unsigned ChanRowW = $clog2(MaxN / ChanRowLlrs);
+
   // Storage
   localparam int unsigned NumJobBuffers = 2;
   localparam int unsigned JobBufferDepth = 256;
-  localparam int unsigned JobBufferWidth = LlrW * LlrsPerBeat;
   localparam int unsigned NumChanBuffers = 2;
   localparam int unsigned NumTableSets = 2;
   localparam int unsigned NumEntries = 2;
   localparam int unsigned ReqFifoDepth = 2;
-  localparam int unsigned ChanRowLlrs = NumPe;
-  localparam int unsigned ChanRows = MaxN / ChanRowLlrs;
   localparam int unsigned NodeMapW = 2 * MaxN;
 
   // Field widths
@@ -73,11 +76,7 @@ package cal_polar_pkg;
   localparam int unsigned LogAlW = 3;
   localparam int unsigned LogNW = 4;
   localparam int unsigned NumSizesW = 3;
-  localparam int unsigned SizeIdxW = $clog2(MaxSizes);
-  localparam int unsigned RntiIdxW = $clog2(NumRntis);
-  localparam int unsigned PathW = $clog2(NumPaths);
   localparam int unsigned BeatW = $clog2(JobBufferDepth);
-  localparam int unsigned ChanRowW = $clog2(ChanRows);
   localparam int unsigned InfoIdxW = $clog2(MaxK + 1);
   localparam int unsigned RoleIdxW = 8;
   localparam int unsigned CounterW = 32;

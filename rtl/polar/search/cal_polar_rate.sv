@@ -3,8 +3,8 @@
 // One request fills one channel buffer from one job buffer, reading a word of eight soft bits a
 // cycle. Under repetition we read the copies of each eight code positions back to back, so the
 // sum is complete in the accumulator and every channel LLR is written once, clamped after the
-// whole sum. Under puncturing and shortening the buffer is first filled with 0 or 63, then each
-// word lands on two aligned groups of four code bits through the sub-block deinterleaver.
+// whole sum. Under puncturing and shortening the buffer is first filled with 0 or ChanMax, then
+// each word lands on two aligned groups of four code bits through the sub-block deinterleaver.
 module cal_polar_rate #(
     parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
     localparam int unsigned LlrBits = Cfg.LlrBits,

@@ -14,7 +14,7 @@ module cal_polar_setup #(
     input logic clk,
     input logic rst_n,
 
-    // One size to set up; a start or an cancel drops any set-up in progress
+    // One size to set up; a start or a cancel drops any set-up in progress
     input  logic                                                 start,
     input  logic                                                 cancel,
     input  logic                                                 start_set,

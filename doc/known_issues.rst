@@ -282,9 +282,9 @@ Implementation
        logic that the unit layouts do not contain.
    * - The decoder's core was laid out on commit ``6e3a04f``.
      - A proof of equivalence carries its routed netlist to the RTL of ``1657b55``. The other
-       decoder units were laid out on ``1657b55``. The RTL of the release differs from ``1657b55``
-       only in elaboration checks of the top and of the core, a type default of the schedule and
-       comments.
+       decoder units were laid out on ``1657b55``. Read from the diff, the RTL of the release
+       differs from ``1657b55`` only in elaboration checks of the top and of the core, a type
+       default of the schedule, unused package constants and comments.
    * - The decoder's gate-level test is a 100-job random run.
      - ``clean_set`` had not ended after 17 minutes on the netlist and runs on the RTL only.
    * - ``pready`` still depends on the reset pin through a gate.

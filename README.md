@@ -209,9 +209,10 @@ flow and the figures, and the open points are listed in `doc/known_issues.rst`.
 `make pnr` lays out the decoder in six parts from the same config and SDC as the planner, its core
 whole at full size, because the decoder is past 40,000 cells. The core was laid out on commit
 6e3a04f and its routed netlist proved equal to the RTL of 1657b55, and the other five parts were
-laid out on 1657b55. The RTL of this commit differs from 1657b55 only in elaboration checks of the
-top and of the core, a type default of the schedule and comments. The logic of `cal_polar_decoder` and the wires
-between its units are not laid out. `pnr/README.rst` has the flow and the figures.
+laid out on 1657b55. Read from the diff, the RTL of this commit differs from 1657b55 only in
+elaboration checks of the top and of the core, a type default of the schedule, unused package
+constants and comments. The logic of `cal_polar_decoder` and the wires between its units are not
+laid out. `pnr/README.rst` has the flow and the figures.
 
 ## Release
 

@@ -84,3 +84,19 @@ module cal_polar_refuse_decoded;
       .rsp_t(cal_polar_refusal_pkg::short_decoded_rsp_t)
   ) u_decoder ();
 endmodule
+
+// refuse cal_polar_refuse_core_records: cal_polar_core: records differ
+module cal_polar_refuse_core_records;
+  cal_polar_core #(
+      .Cfg    (cal_polar_l4_pkg::Cfg),
+      .LogMaxN(5)
+  ) u_core ();
+endmodule
+
+// refuse cal_polar_refuse_sched_record: cal_polar_sched: sched_op_t does not hold
+module cal_polar_refuse_sched_record;
+  cal_polar_sched #(
+      .Cfg    (cal_polar_l4_pkg::Cfg),
+      .LogMaxN(5)
+  ) u_sched ();
+endmodule

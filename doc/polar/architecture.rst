@@ -65,7 +65,7 @@ from ``PolarCfg``, and the top declares its internal records from its own ``Cfg`
 and response stay type parameters of the top, which a user builds with the first macro. Each unit
 takes the records that it uses as type parameters with the package records as defaults, so a unit
 synthesized alone is the shipped one. The core also takes the largest code length as ``LogMaxN``,
-which the top sets to 9, and the proofs set to 3 or 4.
+which the top sets to 9, the proofs to 3 and the small core bench to 3 or 4 (4 by default).
 
 Elaboration refuses a configuration outside these values. The core checks its own sizes and
 widths (list size, elements per path, RNTIs, and the channel, internal, metric and limit widths
@@ -118,9 +118,12 @@ against each other), so it refuses them wherever it is built, and the top checks
 The top also refuses ``req_t`` and ``rsp_t`` whose widths, or those of their fields that follow the
 configuration, differ from the records that ``CAL_POLAR_TYPEDEF_PORTS`` builds from ``Cfg``. These
 checks stand outside any ``ifndef SYNTHESIS``, so synthesis refuses the same builds as simulation.
-``make lint`` elaborates the builds of ``lint/cal_polar_refusals.sv`` (three sizes, a limit as wide
+The core compares its own records with those that ``CAL_POLAR_TYPEDEF_INTERNAL`` builds from
+``Cfg`` and ``LogMaxN`` in the same way, and the schedule checks the field widths of its operation
+record. ``make lint`` elaborates the builds of ``lint/cal_polar_refusals.sv`` (three sizes, a limit as wide
 as the metric, the second configuration's records under the shipped ``Cfg``, and a response whose
-``sizes_decoded`` alone differs) and passes only when each fails with its message.
+``sizes_decoded`` alone differs, and a core and a schedule at N = 32 with the shipped records) and
+passes only when each fails with its message.
 
 Lint and elaboration (``make lint``, ``make elab``) also check the top at a second configuration
 (``lint/cal_polar_l4_pkg.sv``, wrapper ``lint/cal_polar_decoder_l4.sv``): list size 4, 8 elements
@@ -352,8 +355,8 @@ contribute nothing.
 Zero nodes and metrics
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The penalty of a zero row is summed in a short pipeline: the negative parts in pairs in the
-execute cycle, the row sum in the next cycle, and the saturating add to the 12-bit metric in the
+The penalty of a zero row is summed in a short pipeline: the negative values are picked in the
+execute cycle, the row is summed in the next cycle, and the saturating add to the 12-bit metric in the
 one after. A frozen leaf (one value) skips the tree and reaches the metric one cycle after its
 execute cycle, which the g that follows it needs. The selection starts only when no penalty is in
 flight.

@@ -7,7 +7,7 @@ they showed with a concrete case, its severity, the fix that is now in the desig
 run that covers it. Test names are entries of ``dv/polar/tests.list`` and
 ``dv/polar/unit_tests.list``. Rows R1 and R2 were found later, when the RTL was read against the
 requirements, rows R3 to R5 when a reviewer who had no part in the fix of R1 worked cases through
-it, and row R6 on a second read of the same change. They are kept here in the same form.
+it, and rows R6 to R8 on a second read of the same change. They are kept here in the same form.
 
 .. list-table::
    :header-rows: 1
@@ -88,7 +88,8 @@ it, and row R6 on a second read of the same change. They are kept here in the sa
    * - R3
      - A top with 8-bit channel LLRs and 8-bit internal LLRs, or with a limit as wide as the metric,
        passed the top's configuration check. Only the core's own width check refused it, and that
-       check sat in the simulation-only block, so synthesis built a core whose metrics wrap.
+       check sat in the simulation-only block, so synthesis built a core outside the widths for
+       which the specification states the arithmetic.
      - medium
      - The core's own checks of its sizes and widths stand outside the simulation-only block, so
        every flow that builds the core refuses them, and the top checks the fields that the other
@@ -121,3 +122,23 @@ it, and row R6 on a second read of the same change. They are kept here in the sa
      - The comparison takes ``sizes_decoded`` too, so it now covers every field whose width
        follows the configuration.
      - The refusal ``cal_polar_refuse_decoded`` of ``make lint``
+   * - R7
+     - The core and the schedule took their records as type parameters with the shipped records
+       as defaults, and nothing compared them with ``Cfg`` and ``LogMaxN``. A core built at list
+       size 4 and N = 32 with the default records elaborated without a message, cutting the zero
+       map, the RNTIs and the limit. The core also accepted a limit of no bits.
+     - low
+     - The core compares its three records, whole and in each field whose width follows the
+       configuration, with those of ``CAL_POLAR_TYPEDEF_INTERNAL(Cfg, LogMaxN)``, the schedule
+       checks the field widths of its operation record, and the core's width check refuses
+       ``LimitBits`` below 1.
+     - The refusals ``cal_polar_refuse_core_records`` and ``cal_polar_refuse_sched_record`` of
+       ``make lint``
+   * - R8
+     - The penalty adder of ``cal_polar_metric`` holds one row sum or one frozen leaf's value. Both
+       at once can reach 16 x (-127) - 127, below what its 12 bits hold, and the metric would then
+       fall. Only the order of the schedule's operations keeps them apart, and no check said so.
+     - low
+     - An assertion states that a row sum and a frozen leaf's value never arrive in the same
+       cycle, with the reason.
+     - Every core and decoder test, whose runs would fail on the assertion

@@ -6,6 +6,8 @@
 // compute in the next (execute). A row whose child is an information leaf stops the issue until
 // the selection has returned the new list. The row after it then loads through the new slots'
 // parents, so the next node starts three cycles after the leaf LLRs are ready.
+`include "cal_polar_typedef.svh"
+
 module cal_polar_core #(
     parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
     parameter int unsigned LogMaxN = cal_polar_pkg::MaxLogN,
@@ -558,7 +560,8 @@ module cal_polar_core #(
 
   // Widths: a channel LLR never reaches the most negative internal value, a row's penalty and an
   // LLR magnitude fit the metric, and the metric's largest value is above every limit
-  if (ChanW >= IntW || IntW - 1 + PeLog > MetricW || LimitW >= MetricW) begin : g_width_check
+  if (ChanW >= IntW || IntW - 1 + PeLog > MetricW || LimitW < 1 || LimitW >= MetricW)
+  begin : g_width_check
     $error(
         "cal_polar_core: unsupported widths, channel %0d, internal %0d, metric %0d, limit %0d",
         ChanW,
@@ -566,6 +569,51 @@ module cal_polar_core #(
         MetricW,
         LimitW
     );
+  end
+
+  // Records against those that CAL_POLAR_TYPEDEF_INTERNAL builds from Cfg and LogMaxN, so a core
+  // built at other sizes with the shipped records stops here instead of cutting fields
+  typedef decode_req_t given_req_t;
+  typedef decode_rsp_t given_rsp_t;
+  typedef code_table_t given_table_t;
+  localparam given_req_t GivenReq = '0;
+  localparam given_rsp_t GivenRsp = '0;
+  localparam given_table_t GivenTable = '0;
+
+  if (1) begin : g_records
+    `CAL_POLAR_TYPEDEF_INTERNAL(Cfg, LogMaxN)
+
+    localparam decode_req_t CfgReq = '0;
+    localparam decode_rsp_t CfgRsp = '0;
+    localparam code_table_t CfgTable = '0;
+    localparam logic [9:0][15:0] GivenW = {
+      16'($bits(given_req_t)),
+      16'($bits(GivenReq.rnti)),
+      16'($bits(GivenReq.rnti_mask)),
+      16'($bits(GivenReq.metric_limit)),
+      16'($bits(given_rsp_t)),
+      16'($bits(GivenRsp.rnti_index)),
+      16'($bits(GivenRsp.metric)),
+      16'($bits(given_table_t)),
+      16'($bits(GivenTable.zero)),
+      16'($bits(GivenTable.role))
+    };
+    localparam logic [9:0][15:0] CfgW = {
+      16'($bits(decode_req_t)),
+      16'($bits(CfgReq.rnti)),
+      16'($bits(CfgReq.rnti_mask)),
+      16'($bits(CfgReq.metric_limit)),
+      16'($bits(decode_rsp_t)),
+      16'($bits(CfgRsp.rnti_index)),
+      16'($bits(CfgRsp.metric)),
+      16'($bits(code_table_t)),
+      16'($bits(CfgTable.zero)),
+      16'($bits(CfgTable.role))
+    };
+
+    if (GivenW != CfgW) begin : g_record_error
+      $error("cal_polar_core: records differ from CAL_POLAR_TYPEDEF_INTERNAL(Cfg, LogMaxN)");
+    end
   end
 `ifndef SYNTHESIS
 

@@ -3,7 +3,8 @@
 // Zero rows add the negative parts of their f or g values to the metrics through a short
 // pipeline: the negative values are picked in the execute cycle, summed in the next, and
 // subtracted from the metric with saturation in the one after. A one-value row (a frozen leaf)
-// skips the tree and lands a cycle earlier, which a leaf right after it needs. A decision step replaces the metrics with the new list's.
+// skips the tree and lands a cycle earlier, which a leaf right after it needs. A decision step
+// replaces the metrics with the new list's.
 module cal_polar_metric #(
     parameter cal_polar_pkg::cal_polar_cfg_t Cfg = cal_polar_pkg::PolarCfg,
     localparam int unsigned NumPaths = Cfg.ListSize,
@@ -217,6 +218,11 @@ module cal_polar_metric #(
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) copy_valid |-> !pen_busy);
   assert property (@(posedge clk) disable iff (!rst_n) halves_valid |-> best.valid);
+
+  // The penalty adder holds a row sum or a frozen leaf's value, not both. The schedule never
+  // issues a one-value row in the cycle after a zero row of several values, because the node after
+  // such a row is at stage 2 or above.
+  assert property (@(posedge clk) disable iff (!rst_n) !(sum_valid && single_valid));
 `endif
 
 endmodule

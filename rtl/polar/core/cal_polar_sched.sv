@@ -143,6 +143,14 @@ module cal_polar_sched #(
     end
   end
 
+  // The operation record against the widths of this schedule, so one built for another size stops
+  // here instead of cutting fields
+  localparam sched_op_t OpZero = '0;
+  if ($bits(OpZero.stage) != StageW || $bits(OpZero.row) != RowW || $bits(OpZero.half) != HalfW
+      || $bits(OpZero.count) != ElemW || $bits(OpZero.leaf_index) != LeafW) begin : g_record_error
+    $error("cal_polar_sched: sched_op_t does not hold the widths of LogMaxN and PePerPath");
+  end
+
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk) disable iff (!rst_n) walking |-> stage >= StageW'(1));

@@ -154,6 +154,95 @@ module tb_polar_model;
     end
   endtask
 
+  // Clamps and request rules at a smaller configuration: channel LLRs of 6 bits, an 11-bit
+  // metric and two sizes
+  localparam cal_polar_cfg_t SmallCfg = '{
+      ListSize: 4,
+      PePerPath: 8,
+      Sizes: 2,
+      Rntis: 4,
+      LlrBits: 8,
+      ChanBits: 6,
+      IntBits: 8,
+      MetricBits: 11,
+      LimitBits: 10
+  };
+  localparam cal_polar_cfg_t WideMetricCfg = '{
+      ListSize: 4,
+      PePerPath: 8,
+      Sizes: 2,
+      Rntis: 4,
+      LlrBits: 8,
+      ChanBits: 6,
+      IntBits: 8,
+      MetricBits: 20,
+      LimitBits: 10
+  };
+
+  task automatic test_config();
+    longint unsigned state;
+    bit [139:0] payload;
+    int soft_bits[];
+    int chan[512];
+    int wide;
+    int clamped;
+    int flips[3] = '{10, 66, 90};
+    ref_code_t code;
+    cal_polar_pkg::req_t req;
+    state = 64'h5EED_0002;
+
+    // Repetition sums clamp at 31, and shortened bits enter at 31
+    code = ref_code(140, 4);
+    soft_bits = new[code.e];
+    foreach (soft_bits[k]) soft_bits[k] = (k % 2) ? 100 : -100;
+    ref_rate_recover(code, soft_bits, chan, SmallCfg);
+    for (int i = 0; i < code.n; i++)
+    check(chan[i] == 31 || chan[i] == -31 || chan[i] == 0, $sformatf(
+          "small configuration: channel LLR %0d is %0d", i, chan[i]));
+    code = ref_code(84, 0);
+    check(code.mode == int'(ModeShortening), "A 84 at AL 1 is not shortened");
+    soft_bits = new[code.e];
+    foreach (soft_bits[k]) soft_bits[k] = 0;
+    ref_rate_recover(code, soft_bits, chan, SmallCfg);
+    for (int m = code.e; m < code.n; m++) begin
+      int d = ref_sub_block_index(m, code.n);
+      check(chan[d] == 31, $sformatf("small configuration: shortened bit %0d enters at %0d", d,
+                                     chan[d]));
+    end
+
+    // A path metric clamps at 2,047. Inverting the soft bits of the lowest code bits of a clean
+    // AL 16 codeword costs the path 31 for each, since those bits are frozen.
+    code = ref_code(40, 4);
+    foreach (flips[i]) begin
+      bit coded[];
+      payload = ref_random_payload(40, state);
+      ref_encode(payload, 40, 4, 16'h1234, coded);
+      ref_clean_soft(coded, 60, soft_bits);
+      foreach (soft_bits[k])
+      if (ref_sub_block_index(k % code.n, code.n) < flips[i]) soft_bits[k] = -soft_bits[k];
+      ref_rate_recover(code, soft_bits, chan, SmallCfg);
+      wide = ref_path_metric(code, chan, payload, 16'h1234, WideMetricCfg);
+      clamped = ref_path_metric(code, chan, payload, 16'h1234, SmallCfg);
+      check(wide == 31 * flips[i] && clamped == (wide > 2047 ? 2047 : wide), $sformatf(
+            "small configuration, %0d inverted code bits: path metric %0d, %0d without a clamp",
+            flips[i], clamped, wide));
+    end
+
+    // Two sizes: a third is a request error
+    req = '0;
+    req.num_sizes = 3'd2;
+    req.size_a[0] = 8'd40;
+    req.size_a[1] = 8'd50;
+    req.rnti_mask[0] = 8'h01;
+    req.rnti_mask[1] = 8'h01;
+    check(!ref_job_model#(SmallCfg)::request_error(req), "two sizes refused at two sizes");
+    req.num_sizes = 3'd3;
+    req.size_a[2] = 8'd60;
+    req.rnti_mask[2] = 8'h01;
+    check(ref_job_model#(SmallCfg)::request_error(req), "three sizes taken at two sizes");
+    check(!ref_request_error(req), "three sizes refused by the shipped build");
+  endtask
+
   // (a) encoder against the independent codewords, (b) decode of each of them
   task automatic test_clean(bit decode, string cases = CleanFile);
     int fd;
@@ -609,6 +698,7 @@ module tb_polar_model;
       "model_selftest": begin
         test_constants();
         test_selftest(1);
+        test_config();
       end
       "encoder_vs_clean": begin
         test_tables();

@@ -1,14 +1,39 @@
 // Ready: ref_code, ref_rate_recover, ref_decode, ref_encode (all checked on the 589 clean codewords), ref_decode_float, ref_channel, ref_job, ref_sweep_frame, ref_path_metric
 // Reference model of the polar decoder, written from the interface specification
+`include "cal_polar_typedef.svh"
+
 package cal_polar_ref_pkg;
 
   import cal_polar_pkg::*;
 
   localparam int RefMaxN = 512;
-  localparam int RefChanMax = 63;
-  localparam int RefIntMax = 127;
-  localparam int RefMetricMax = 4095;
   localparam real RefShortenedFloat = 1.0e9;
+
+  // The model holds up to eight paths, four sizes and eight RNTIs, so it takes a configuration
+  // within those. The clamps and the list size come from the configuration, shipped by default.
+  localparam int RefMaxPaths = 8;
+  localparam int RefMaxSizes = 4;
+  localparam int RefMaxRntis = 8;
+
+  function automatic void ref_check_cfg(cal_polar_cfg_t cfg);
+    if (cfg.ListSize < 1 || cfg.ListSize > RefMaxPaths || cfg.Sizes < 1 ||
+        cfg.Sizes > RefMaxSizes || cfg.Rntis < 1 || cfg.Rntis > RefMaxRntis ||
+        cfg.PePerPath < 1 || cfg.ChanBits < 2 || cfg.IntBits < 2 || cfg.MetricBits < 1 ||
+        cfg.MetricBits > 30)
+      $fatal(1, "reference model: configuration %p is outside what the model holds", cfg);
+  endfunction
+
+  function automatic int ref_chan_max(cal_polar_cfg_t cfg);
+    return (1 << (cfg.ChanBits - 1)) - 1;
+  endfunction
+
+  function automatic int ref_int_max(cal_polar_cfg_t cfg);
+    return (1 << (cfg.IntBits - 1)) - 1;
+  endfunction
+
+  function automatic int ref_metric_max(cal_polar_cfg_t cfg);
+    return (1 << cfg.MetricBits) - 1;
+  endfunction
 
   typedef struct {
     bit valid;
@@ -220,10 +245,13 @@ package cal_polar_ref_pkg;
 
   // Rate recovery
   function automatic void ref_rate_recover(input ref_code_t code, input int soft_bits[],
-                                           output int chan[512]);
+                                           output int chan[512],
+                                           input cal_polar_cfg_t cfg = PolarCfg);
     int sum[512];
     bit covered[512];
     int d;
+    int chan_max;
+    chan_max = ref_chan_max(cfg);
     foreach (sum[i]) begin
       sum[i] = 0;
       covered[i] = 1'b0;
@@ -235,9 +263,9 @@ package cal_polar_ref_pkg;
     end
     foreach (chan[i]) begin
       if (i >= code.n) chan[i] = 0;
-      else if (!covered[i]) chan[i] = (code.mode == int'(ModeShortening)) ? RefChanMax : 0;
-      else if (sum[i] > RefChanMax) chan[i] = RefChanMax;
-      else if (sum[i] < -RefChanMax) chan[i] = -RefChanMax;
+      else if (!covered[i]) chan[i] = (code.mode == int'(ModeShortening)) ? chan_max : 0;
+      else if (sum[i] > chan_max) chan[i] = chan_max;
+      else if (sum[i] < -chan_max) chan[i] = -chan_max;
       else chan[i] = sum[i];
     end
   endfunction
@@ -261,17 +289,17 @@ package cal_polar_ref_pkg;
 
   // Successive-cancellation list decoder. One body serves both models: with fixed set, every
   // value is an integer and the clamps of the specification apply; without, nothing saturates.
-  function automatic real ref_sat(real value, bit fixed);
+  function automatic real ref_sat(real value, bit fixed, int int_max);
     if (!fixed) return value;
-    if (value > RefIntMax) return RefIntMax;
-    if (value < -RefIntMax) return -RefIntMax;
+    if (value > int_max) return int_max;
+    if (value < -int_max) return -int_max;
     return value;
   endfunction
 
-  function automatic real ref_metric_add(real metric, real amount, bit fixed);
+  function automatic real ref_metric_add(real metric, real amount, bit fixed, int metric_max);
     real sum;
     sum = metric + amount;
-    if (fixed && sum > RefMetricMax) sum = RefMetricMax;
+    if (fixed && sum > metric_max) sum = metric_max;
     return sum;
   endfunction
 
@@ -282,10 +310,14 @@ package cal_polar_ref_pkg;
   function automatic ref_float_outcome_t ref_decode_core(
       input ref_code_t code, input real chan[512], input bit [15:0] rnti[8], input bit [7:0] mask,
       input int limit, input bit fixed, input bit forced = 1'b0,
-      input bit forced_bits[164] = '{default: 1'b0});
+      input bit forced_bits[164] = '{default: 1'b0}, input cal_polar_cfg_t cfg = PolarCfg);
     ref_float_outcome_t outcome;
     int n_log;
     int n;
+    int list_size;
+    int int_max;
+    int metric_max;
+    bit [7:0] rnti_bits;
     // Path storage, addressed through slot_store
     real alpha[8][512];
     bit ret_left[8][512];
@@ -323,6 +355,12 @@ package cal_polar_ref_pkg;
     real penalty;
     int best;
 
+    ref_check_cfg(cfg);
+    list_size = cfg.ListSize;
+    int_max = ref_int_max(cfg);
+    metric_max = ref_metric_max(cfg);
+    rnti_bits = 8'((1 << cfg.Rntis) - 1);
+    mask &= rnti_bits;
     n_log = code.n_log;
     n = code.n;
     outcome.end_kind = int'(EndCrcStop);
@@ -364,13 +402,13 @@ package cal_polar_ref_pkg;
             a_val = (s == n_log) ? chan[i] : alpha[slot_store[p]][(1<<s)+i];
             if (a_val < 0.0) penalty -= a_val;
           end
-          metric[p] = ref_metric_add(metric[p], penalty, fixed);
+          metric[p] = ref_metric_add(metric[p], penalty, fixed, metric_max);
           for (int i = 0; i < (1 << s); i++) begin
             if (j % 2 == 0) ret_left[slot_store[p]][(1<<s)+i] = 1'b0;
             else ret_right[slot_store[p]][(1<<s)+i] = 1'b0;
           end
         end
-        outcome.steps += ((1 << s) + 15) / 16;
+        outcome.steps += ((1 << s) + cfg.PePerPath - 1) / cfg.PePerPath;
         phase[s] = 3;
       end else if (phase[s] == 0 && s == 0) begin
         // Information leaf: extend every path with 0 and 1
@@ -379,7 +417,7 @@ package cal_polar_ref_pkg;
           for (int b = 0; b < 2; b++) begin
             cand_metric[2*p+b] = metric[p];
             if (b != ((lambda < 0.0) ? 1 : 0))
-              cand_metric[2*p+b] = ref_metric_add(metric[p], ref_abs(lambda), fixed);
+              cand_metric[2*p+b] = ref_metric_add(metric[p], ref_abs(lambda), fixed, metric_max);
           end
         end
         for (int c = 0; c < 2 * live; c++) cand_order[c] = c;
@@ -394,7 +432,7 @@ package cal_polar_ref_pkg;
             end
           end
         end
-        kept = (2 * live < 8) ? 2 * live : 8;
+        kept = (2 * live < list_size) ? 2 * live : list_size;
         // Kept candidates in order of c give the new slots
         for (int x = 0; x < kept; x++) kept_c[x] = cand_order[x];
 
@@ -466,7 +504,7 @@ package cal_polar_ref_pkg;
             end else begin
               bit v;
               v = bit_value[0] ^ new_syndrome[x][code.role_index[info_count]];
-              for (int r = 0; r < 8; r++) begin
+              for (int r = 0; r < cfg.Rntis; r++) begin
                 if (rnti[r][23-code.role_index[info_count]] != v) new_rmask[x][r] = 1'b0;
               end
               if (new_rmask[x] == 8'h00) new_pass[x] = 1'b0;
@@ -544,7 +582,7 @@ package cal_polar_ref_pkg;
             alpha[slot_store[p]][h+i] = lambda;
           end
         end
-        outcome.steps += (h + 15) / 16;
+        outcome.steps += (h + cfg.PePerPath - 1) / cfg.PePerPath;
         phase[s] = 1;
         s = s - 1;
         j = 2 * j;
@@ -560,12 +598,12 @@ package cal_polar_ref_pkg;
               a_val = alpha[slot_store[p]][(1<<s)+i];
               b_val = alpha[slot_store[p]][(1<<s)+i+h];
             end
-            if (ret_left[slot_store[p]][h+i]) lambda = ref_sat(b_val - a_val, fixed);
-            else lambda = ref_sat(b_val + a_val, fixed);
+            if (ret_left[slot_store[p]][h+i]) lambda = ref_sat(b_val - a_val, fixed, int_max);
+            else lambda = ref_sat(b_val + a_val, fixed, int_max);
             alpha[slot_store[p]][h+i] = lambda;
           end
         end
-        outcome.steps += (h + 15) / 16;
+        outcome.steps += (h + cfg.PePerPath - 1) / cfg.PePerPath;
         phase[s] = 2;
         s = s - 1;
         j = 2 * j + 1;
@@ -621,18 +659,19 @@ package cal_polar_ref_pkg;
     outcome.payload  = payload[best];
     for (int a_bit = code.a; a_bit < 140; a_bit++) outcome.payload[a_bit] = 1'b0;
     outcome.rnti_index = 0;
-    for (int r = 7; r >= 0; r--) if (rmask[best][r]) outcome.rnti_index = r;
+    for (int r = cfg.Rntis - 1; r >= 0; r--) if (rmask[best][r]) outcome.rnti_index = r;
     return outcome;
   endfunction
 
   function automatic ref_outcome_t ref_decode(input ref_code_t code, input int chan[512],
                                               input bit [15:0] rnti[8], input bit [7:0] mask,
-                                              input int limit);
+                                              input int limit,
+                                              input cal_polar_cfg_t cfg = PolarCfg);
     ref_outcome_t outcome;
     ref_float_outcome_t core;
     real chan_real[512];
     foreach (chan_real[i]) chan_real[i] = chan[i];
-    core = ref_decode_core(code, chan_real, rnti, mask, limit, 1'b1);
+    core = ref_decode_core(code, chan_real, rnti, mask, limit, 1'b1, 1'b0, '{default: 1'b0}, cfg);
     outcome.end_kind = core.end_kind;
     outcome.stop_bit = core.stop_bit;
     outcome.rnti_index = core.rnti_index;
@@ -645,9 +684,9 @@ package cal_polar_ref_pkg;
   // metric at the end, which gives the same outcome because the stops are exact.
   function automatic ref_float_outcome_t ref_decode_float(
       input ref_code_t code, input real chan[512], input bit [15:0] rnti[8], input bit [7:0] mask,
-      input real limit);
+      input real limit, input cal_polar_cfg_t cfg = PolarCfg);
     ref_float_outcome_t core;
-    core = ref_decode_core(code, chan, rnti, mask, 0, 1'b0);
+    core = ref_decode_core(code, chan, rnti, mask, 0, 1'b0, 1'b0, '{default: 1'b0}, cfg);
     if (limit > 0.0 && core.end_kind == int'(EndFound) && core.metric > limit) begin
       core.end_kind = int'(EndMetricStop);
       core.rnti_index = 0;
@@ -660,7 +699,8 @@ package cal_polar_ref_pkg;
   // Metric of the one path that decides the bits of a given DCI, walked alone. A list winner with
   // that DCI must carry exactly this metric, whatever happened to the other paths.
   function automatic int ref_path_metric(input ref_code_t code, input int chan[512],
-                                         input bit [139:0] payload, input bit [15:0] rnti_value);
+                                         input bit [139:0] payload, input bit [15:0] rnti_value,
+                                         input cal_polar_cfg_t cfg = PolarCfg);
     ref_float_outcome_t core;
     real chan_real[512];
     bit [15:0] rnti[8];
@@ -673,7 +713,7 @@ package cal_polar_ref_pkg;
     forced_bits[kk] = code.role_crc[kk] ? crc[code.role_index[kk]] : payload[code.role_index[kk]];
     foreach (chan_real[i]) chan_real[i] = chan[i];
     foreach (rnti[r]) rnti[r] = rnti_value;
-    core = ref_decode_core(code, chan_real, rnti, 8'h01, 0, 1'b1, 1'b1, forced_bits);
+    core = ref_decode_core(code, chan_real, rnti, 8'h01, 0, 1'b1, 1'b1, forced_bits, cfg);
     return int'(core.metric);
   endfunction
 
@@ -799,66 +839,91 @@ package cal_polar_ref_pkg;
     ref_channel(coded, esn0_db, noise_only ? 0.0 : 1.0, RefSweepGain, state, soft_bits, llr);
   endfunction
 
-  // One job: request checks, search over the sizes, response and counter increments
-  function automatic bit ref_request_error(cal_polar_pkg::req_t req);
-    if (req.al_log2 > 4) return 1'b1;
-    if (req.num_sizes == 0 || req.num_sizes > 4) return 1'b1;
-    for (int i = 0; i < 4; i++) begin
-      if (i < req.num_sizes) begin
-        if (req.size_a[i] < 12 || req.size_a[i] > 140) return 1'b1;
-        if (req.rnti_mask[i] == '0) return 1'b1;
+  // One job: request checks, search over the sizes, response and counter increments, on the
+  // records and sizes of one configuration
+  class ref_job_model #(
+      parameter cal_polar_cfg_t Cfg = PolarCfg,
+      parameter type req_t = cal_polar_pkg::req_t,
+      parameter type rsp_t = cal_polar_pkg::rsp_t
+  );
+    localparam int SizeIdxBits = `CAL_POLAR_INDEX_W(Cfg.Sizes);
+    localparam int RntiIdxBits = `CAL_POLAR_INDEX_W(Cfg.Rntis);
+    localparam int MetricBits = Cfg.MetricBits;
+
+    static function bit request_error(req_t req);
+      if (req.al_log2 > MaxLogAl) return 1'b1;
+      if (req.num_sizes == 0 || req.num_sizes > Cfg.Sizes) return 1'b1;
+      for (int i = 0; i < Cfg.Sizes; i++) begin
+        if (i < req.num_sizes) begin
+          if (req.size_a[i] < MinA || req.size_a[i] > MaxA) return 1'b1;
+          if (req.rnti_mask[i] == '0) return 1'b1;
+        end
       end
-    end
-    return 1'b0;
+      return 1'b0;
+    endfunction
+
+    static function void run(input req_t req, input int soft_bits[], input bit packet_ok,
+                             output rsp_t rsp, output ref_events_t ev);
+      ref_code_t code;
+      ref_outcome_t outcome;
+      int chan[512];
+      bit [15:0] rnti[8];
+      bit [7:0] mask;
+      rsp = '0;
+      rsp.job_id = req.job_id;
+      ev = '{default: 0};
+      ev.jobs = 1;
+      if (request_error(req)) begin
+        rsp.status = StatusReqError;
+        ev.req_errors = 1;
+        return;
+      end
+      if (!packet_ok) begin
+        rsp.status = StatusLlrError;
+        ev.llr_errors = 1;
+        return;
+      end
+      foreach (rnti[r]) rnti[r] = '0;
+      for (int r = 0; r < Cfg.Rntis; r++) rnti[r] = req.rnti[r];
+      rsp.status = StatusNotFound;
+      for (int i = 0; i < Cfg.Sizes; i++) begin
+        if (i >= int'(req.num_sizes)) break;
+        code = ref_code(int'(req.size_a[i]), int'(req.al_log2));
+        if (!code.valid) begin
+          rsp.sizes_skipped[i] = 1'b1;
+          ev.sizes_skipped++;
+          continue;
+        end
+        rsp.sizes_decoded[i] = 1'b1;
+        ev.decodes++;
+        ref_rate_recover(code, soft_bits, chan, Cfg);
+        mask = 8'(req.rnti_mask[i]);
+        outcome = ref_decode(code, chan, rnti, mask, int'(req.metric_limit), Cfg);
+        if (outcome.end_kind == int'(EndFound)) begin
+          rsp.status = StatusFound;
+          rsp.size_index = SizeIdxBits'(i);
+          rsp.rnti_index = RntiIdxBits'(outcome.rnti_index);
+          rsp.a = req.size_a[i];
+          rsp.payload = outcome.payload;
+          rsp.metric = MetricBits'(outcome.metric);
+          ev.found = 1;
+          return;
+        end
+        if (outcome.end_kind == int'(EndCrcStop)) ev.crc_stops++;
+        else ev.metric_stops++;
+      end
+    endfunction
+  endclass
+
+  // The same on the records of the shipped build
+  function automatic bit ref_request_error(cal_polar_pkg::req_t req);
+    return ref_job_model#()::request_error(req);
   endfunction
 
   function automatic void ref_job(input cal_polar_pkg::req_t req, input int soft_bits[],
                                   input bit packet_ok, output cal_polar_pkg::rsp_t rsp,
                                   output ref_events_t ev);
-    ref_code_t code;
-    ref_outcome_t outcome;
-    int chan[512];
-    bit [15:0] rnti[8];
-    rsp = '0;
-    rsp.job_id = req.job_id;
-    ev = '{default: 0};
-    ev.jobs = 1;
-    if (ref_request_error(req)) begin
-      rsp.status = StatusReqError;
-      ev.req_errors = 1;
-      return;
-    end
-    if (!packet_ok) begin
-      rsp.status = StatusLlrError;
-      ev.llr_errors = 1;
-      return;
-    end
-    for (int r = 0; r < 8; r++) rnti[r] = req.rnti[r];
-    rsp.status = StatusNotFound;
-    for (int i = 0; i < int'(req.num_sizes); i++) begin
-      code = ref_code(int'(req.size_a[i]), int'(req.al_log2));
-      if (!code.valid) begin
-        rsp.sizes_skipped[i] = 1'b1;
-        ev.sizes_skipped++;
-        continue;
-      end
-      rsp.sizes_decoded[i] = 1'b1;
-      ev.decodes++;
-      ref_rate_recover(code, soft_bits, chan);
-      outcome = ref_decode(code, chan, rnti, req.rnti_mask[i], int'(req.metric_limit));
-      if (outcome.end_kind == int'(EndFound)) begin
-        rsp.status = StatusFound;
-        rsp.size_index = i[SizeIdxW-1:0];
-        rsp.rnti_index = outcome.rnti_index[RntiIdxW-1:0];
-        rsp.a = req.size_a[i];
-        rsp.payload = outcome.payload;
-        rsp.metric = outcome.metric[MetricW-1:0];
-        ev.found = 1;
-        return;
-      end
-      if (outcome.end_kind == int'(EndCrcStop)) ev.crc_stops++;
-      else ev.metric_stops++;
-    end
+    ref_job_model#()::run(req, soft_bits, packet_ok, rsp, ev);
   endfunction
 
 endpackage

@@ -1,8 +1,38 @@
 // Jobs, packets and stimulus helpers of the polar decoder testbench
 `timescale 1ns / 1ps
+`include "cal_polar_typedef.svh"
 
 package cal_polar_tb_pkg;
   import cal_polar_pkg::*;
+
+  // Configuration of the decoder under test and its records. The bench modules import these
+  // names one by one, so that they win over the shipped ones of cal_polar_pkg.
+`ifdef CAL_POLAR_CFG_L4
+  localparam cal_polar_cfg_t Cfg = cal_polar_l4_pkg::Cfg;
+  typedef cal_polar_l4_pkg::req_t req_t;
+  typedef cal_polar_l4_pkg::rsp_t rsp_t;
+`else
+  localparam cal_polar_cfg_t Cfg = PolarCfg;
+  typedef cal_polar_pkg::req_t req_t;
+  typedef cal_polar_pkg::rsp_t rsp_t;
+`endif
+  localparam int unsigned NumPaths = Cfg.ListSize;
+  localparam int unsigned MaxSizes = Cfg.Sizes;
+  localparam int unsigned NumRntis = Cfg.Rntis;
+  localparam int unsigned MetricW = Cfg.MetricBits;
+  localparam int unsigned LimitW = Cfg.LimitBits;
+  localparam int unsigned SizeIdxW = `CAL_POLAR_INDEX_W(Cfg.Sizes);
+  localparam int unsigned RntiIdxW = `CAL_POLAR_INDEX_W(Cfg.Rntis);
+  localparam int ChanMax = (1 << (Cfg.ChanBits - 1)) - 1;
+  localparam int MetricMax = (1 << Cfg.MetricBits) - 1;
+
+  // BUILD as the specification lays it out
+  localparam bit [31:0] BuildValue = {
+    4'(Cfg.IntBits), 4'(Cfg.ChanBits), 4'(Cfg.Rntis), 4'(Cfg.Sizes), 8'(Cfg.PePerPath),
+    8'(Cfg.ListSize)
+  };
+
+  typedef cal_polar_ref_pkg::ref_job_model#(Cfg, req_t, rsp_t) job_model_t;
 
   // Counter order of the register map, from JOBS up
   localparam int unsigned EvJobs = 0;

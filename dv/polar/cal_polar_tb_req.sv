@@ -2,7 +2,7 @@
 `timescale 1ns / 1ps
 
 module cal_polar_tb_req
-  import cal_polar_pkg::*;
+  import cal_polar_tb_pkg::req_t;
 (
     input  logic            clk,
     input  logic            rst_n,

@@ -2,7 +2,7 @@
 `timescale 1ns / 1ps
 
 module cal_polar_tb_rsp
-  import cal_polar_pkg::*;
+  import cal_polar_tb_pkg::rsp_t;
 (
     input  logic            clk,
     input  logic            rst_n,

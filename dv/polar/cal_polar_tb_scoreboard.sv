@@ -4,6 +4,7 @@
 module cal_polar_tb_scoreboard
   import cal_polar_pkg::*;
   import cal_polar_tb_pkg::*;
+  import cal_polar_tb_pkg::rsp_t;
 (
     input logic                  clk,
     input logic                  rst_n,

@@ -1,9 +1,24 @@
 // Top-level testbench of the polar decoder
 `timescale 1ns / 1ps
 
+// With CAL_POLAR_CFG_L4 defined the bench builds the decoder at the second configuration of
+// cal_polar_l4_pkg, under the name of that bench.
+`ifdef CAL_POLAR_CFG_L4
+module tb_polar_decoder_l4;
+`else
 module tb_polar_decoder;
+`endif
   import cal_polar_pkg::*;
   import cal_polar_tb_pkg::*;
+  import cal_polar_tb_pkg::req_t;
+  import cal_polar_tb_pkg::rsp_t;
+  import cal_polar_tb_pkg::NumPaths;
+  import cal_polar_tb_pkg::MaxSizes;
+  import cal_polar_tb_pkg::NumRntis;
+  import cal_polar_tb_pkg::MetricW;
+  import cal_polar_tb_pkg::LimitW;
+  import cal_polar_tb_pkg::SizeIdxW;
+  import cal_polar_tb_pkg::RntiIdxW;
 
   logic                                clk;
   logic                                rst_n;
@@ -41,7 +56,11 @@ module tb_polar_decoder;
     #1.177 clk = 1'b0;
   end
 
+`ifdef CAL_POLAR_CFG_L4
+  cal_polar_decoder_l4 u_dut (
+`else
   cal_polar_decoder u_dut (
+`endif
       .clk        (clk),
       .rst_n      (rst_n),
       .test_mode  (test_mode),
@@ -129,7 +148,10 @@ module tb_polar_decoder;
       .unit_clk_en(unit_clk_en)
   );
 
+  // The covergroups are written for the shipped records
+`ifndef CAL_POLAR_CFG_L4
   cal_polar_coverage u_coverage (.*);
+`endif
 
   // Checks and verdict
 

@@ -11,12 +11,12 @@ endfunction
 function automatic void search_expect(tb_job job, output rsp_t expected, output counts_t events);
   req_t value = job.req;
   bit packet_ok = (job.packet_kind == PacketGood);
-  bit [RntiW-1:0] rnti[NumRntis];
+  bit [RntiW-1:0] rnti[cal_polar_ref_pkg::RefMaxRntis];
   expected = '0;
   foreach (events[i]) events[i] = 0;
   expected.job_id = value.job_id;
   events[EvJobs]  = 1;
-  foreach (rnti[r]) rnti[r] = value.rnti[r];
+  foreach (rnti[r]) rnti[r] = r < NumRntis ? value.rnti[r] : '0;
   if (request_error(value)) begin
     expected.status = StatusReqError;
     events[EvReqErrors] = 1;
@@ -35,9 +35,9 @@ function automatic void search_expect(tb_job job, output rsp_t expected, output 
         cal_polar_ref_pkg::ref_outcome_t outcome;
         int chan[MaxN];
         code = cal_polar_ref_pkg::ref_code(a, value.al_log2);
-        cal_polar_ref_pkg::ref_rate_recover(code, job.llrs, chan);
-        outcome =
-            cal_polar_ref_pkg::ref_decode(code, chan, rnti, value.rnti_mask[i], value.metric_limit);
+        cal_polar_ref_pkg::ref_rate_recover(code, job.llrs, chan, Cfg);
+        outcome = cal_polar_ref_pkg::ref_decode(code, chan, rnti, 8'(value.rnti_mask[i]),
+                                                value.metric_limit, Cfg);
         expected.sizes_decoded[i] = 1'b1;
         events[EvDecodes]++;
         if (outcome.end_kind == EndFound) begin
@@ -67,8 +67,7 @@ function automatic void model_expect(tb_job job);
   rsp_t expected;
   rsp_t searched;
   counts_t events;
-  cal_polar_ref_pkg::ref_job(job.req, job.llrs, job.packet_kind == PacketGood, expected,
-                             increments);
+  job_model_t::run(job.req, job.llrs, job.packet_kind == PacketGood, expected, increments);
   job.expected = expected;
   job.events[EvJobs] = increments.jobs;
   job.events[EvDecodes] = increments.decodes;
@@ -93,11 +92,11 @@ endfunction
 function automatic cal_polar_ref_pkg::ref_outcome_t model_decode(tb_job job, int unsigned size,
                                                                  int limit, output int k);
   cal_polar_ref_pkg::ref_code_t code;
-  bit [RntiW-1:0] rnti[NumRntis];
+  bit [RntiW-1:0] rnti[cal_polar_ref_pkg::RefMaxRntis];
   int chan[MaxN];
   code = cal_polar_ref_pkg::ref_code(job.req.size_a[size], job.req.al_log2);
   k = code.k;
-  foreach (rnti[r]) rnti[r] = job.req.rnti[r];
-  cal_polar_ref_pkg::ref_rate_recover(code, job.llrs, chan);
-  return cal_polar_ref_pkg::ref_decode(code, chan, rnti, job.req.rnti_mask[size], limit);
+  foreach (rnti[r]) rnti[r] = r < NumRntis ? job.req.rnti[r] : '0;
+  cal_polar_ref_pkg::ref_rate_recover(code, job.llrs, chan, Cfg);
+  return cal_polar_ref_pkg::ref_decode(code, chan, rnti, 8'(job.req.rnti_mask[size]), limit, Cfg);
 endfunction

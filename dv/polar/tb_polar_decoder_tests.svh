@@ -128,7 +128,7 @@ task automatic test_search();
   job.req.num_sizes = 3;
   job.req.size_a[1] = 33;
   job.req.size_a[2] = 70;
-  job.req.rnti_mask = '{8'h00, 8'h01, 8'h01, 8'h01};
+  job.req.rnti_mask = {8'h00, 8'h01, 8'h01, 8'h01};
   fill_llrs(job, 2, 0);
   finish_job(job, "skipped size, then the DCI at the third");
   check(
@@ -163,8 +163,8 @@ task automatic test_search();
   job = new();
   job.req = base_request(0, 90);
   job.req.num_sizes = 4;
-  job.req.size_a = '{140, 120, 100, 85};
-  job.req.rnti_mask = '{8'h01, 8'h02, 8'h04, 8'h08};
+  job.req.size_a = {8'd140, 8'd120, 8'd100, 8'd85};
+  job.req.rnti_mask = {8'h01, 8'h02, 8'h04, 8'h08};
   fill_llrs(job, -1, 0, 0.0, 20.0);
   finish_job(job, "every size skipped");
   send(job);
@@ -437,7 +437,7 @@ task automatic test_registers();
   bit [31:0] data;
   bit error;
   tb_job job;
-  bit [31:0] build = {4'd8, 4'd7, 4'd8, 4'd4, 8'd16, 8'd8};
+  bit [31:0] build = BuildValue;
   bit [ApbAddrW-1:0] read_only[3] = '{RegId, RegBuild, RegStatus};
   bit [ApbAddrW-1:0] unlisted[7] = '{12'h014, 12'h018, 12'h01C, 12'h044, 12'h100, 12'hFFC, 12'h002};
   start_test(300000);
@@ -787,7 +787,7 @@ int unsigned stat_jobs;
 function automatic tb_job random_job();
   tb_job job = new();
   int unsigned al = $urandom % 5;
-  int unsigned sizes = 1 + $urandom % 4;
+  int unsigned sizes = 1 + $urandom % MaxSizes;
   int unsigned roll = $urandom % 100;
   int dci_size;
   int unsigned dci_rnti;
@@ -795,15 +795,15 @@ function automatic tb_job random_job();
   job.req.num_sizes = NumSizesW'(sizes);
   for (int i = 0; i < MaxSizes; i++) begin
     job.req.size_a[i] = AW'(12 + $urandom % 129);
-    job.req.rnti_mask[i] = 8'($urandom);
+    job.req.rnti_mask[i] = NumRntis'($urandom);
     if (job.req.rnti_mask[i] == 0 || $urandom % 3 == 0)
-      job.req.rnti_mask[i] = 8'(1 << ($urandom % 8));
+      job.req.rnti_mask[i] = NumRntis'(1 << ($urandom % NumRntis));
   end
   // Sizes of one job are distinct so the DCI size is the one we mean
   for (int i = 1; i < sizes; i++)
   for (int j = 0; j < i; j++)
   if (job.req.size_a[i] == job.req.size_a[j]) job.req.size_a[i] = AW'(12 + ($urandom % 129));
-  if ($urandom % 8 == 0) job.req.rnti[$urandom%8] = job.req.rnti[$urandom%8];
+  if ($urandom % 8 == 0) job.req.rnti[$urandom%NumRntis] = job.req.rnti[$urandom%NumRntis];
   if ($urandom % 3 == 0) job.req.metric_limit = LimitW'($urandom % 1200);
 
   // Clean, noisy or noise alone, the DCI at a random decodable size
@@ -812,7 +812,7 @@ function automatic tb_job random_job();
     int i = $urandom % sizes;
     if (job.req.size_a[i] + CrcW <= llrs_of(al)) dci_size = i;
   end
-  dci_rnti = $urandom % 8;
+  dci_rnti = $urandom % NumRntis;
   if (dci_size >= 0 && $urandom % 4 != 0) job.req.rnti_mask[dci_size][dci_rnti] = 1'b1;
   case ($urandom % 4)
     0: fill_llrs(job, dci_size, dci_rnti, 10.0 + $urandom % 60, 0.0);
@@ -828,7 +828,7 @@ function automatic tb_job random_job();
   if (roll < 3) begin
     case ($urandom % 4)
       0: job.req.al_log2 = LogAlW'(5 + $urandom % 3);
-      1: job.req.num_sizes = ($urandom % 2) ? 0 : NumSizesW'(5 + $urandom % 3);
+      1: job.req.num_sizes = ($urandom % 2) ? 0 : NumSizesW'(MaxSizes + 1 + $urandom % (7 - MaxSizes));
       2:
       job.req.size_a[$urandom % sizes] = ($urandom % 2) ? AW'($urandom % 12) : AW'(141 + $urandom % 115);
       default: job.req.rnti_mask[$urandom%sizes] = '0;

@@ -272,6 +272,22 @@ completes no later than the acceptance, and ``JOBS`` must read 1 whenever the wr
 before it. The log gives the outcome at every offset, including the offset at which the write and
 the acceptance share a cycle.
 
+Second configuration
+~~~~~~~~~~~~~~~~~~~~
+
+The same bench, built with ``CAL_POLAR_CFG_L4`` defined (``dv/polar/polar_decoder_l4.f``), runs the
+decoder at the second configuration of ``lint/cal_polar_l4_pkg.sv`` as ``tb_polar_decoder_l4``,
+and the model decodes with that configuration's list size, clamps, sizes and RNTIs. Its lines in
+``dv/polar/tests.list`` are ``registers`` (``BUILD`` reads the configuration back),
+``metric_limit``, ``select_tie``, ``clean_set``, ``req_errors``, ``config_edges`` and three
+``random`` lines of 300 jobs. ``config_edges`` (``tb_polar_decoder_config.svh``), which also runs
+on the shipped build, is written from the configuration: a DCI at the last size under the last
+RNTI, one size more than the build holds, equal first and last RNTIs, the largest limit just at
+and just above a winner's metric, metrics just below and past the clamp, and sweep frames whose
+outcome at the build's list size differs from that at half and at twice the size. The other
+directed tests are written around the shipped sizes and do not run at this configuration, and
+coverage is taken from the shipped build only.
+
 Cover points
 ------------
 

@@ -325,6 +325,7 @@ module tb_polar_decoder;
   `include "tb_polar_decoder_model.svh"
   `include "tb_polar_decoder_tasks.svh"
   `include "tb_polar_decoder_tests.svh"
+  `include "tb_polar_decoder_config.svh"
 
   initial begin
     int unsigned limit;

@@ -198,6 +198,12 @@ Tests
        ``rsp_ready`` low. ``req_ready`` must stay low for 1,000 cycles, no response may be taken,
        and ``STATUS`` must read not idle with a response valid. Then the sink takes everything in
        order.
+   * - ``found_next_prepared``
+     - A DCI at AL 1 and A = 12, the smallest N and K, while the next size of its job is prepared
+       with a set-up that reads the whole reliability sequence (A = 84, where K = E) and a new
+       rate recovery, since its mode is shortening. The same case runs behind two skipped sizes,
+       behind an earlier size and behind an AL 2 job, and at AL 2 with A = 140 next. Each found
+       outcome must drop the prepared size, so ``DECODES`` counts no size after the DCI.
    * - ``target1``
      - Target 1 of the plan, below.
    * - ``random``

@@ -1473,6 +1473,22 @@ task automatic test_entries_full();
   check_counters();
 endtask
 
+// A DCI at the smallest N and K (AL 1, A = 12) while the walker prepares the next size with a
+// set-up that reads the whole reliability sequence (A = 84, where K = E) and a new rate recovery,
+// because the mode changes from puncturing to shortening. The found outcome must drop that size.
+// Even here the preparation ends long before the outcome, so it is dropped ready, not in
+// preparation.
+task automatic test_found_next_prepared();
+  start_test(300000);
+  send(sizes_job(0, '{12, 84}, 0, "AL 1 DCI at A 12, next size A 84"));
+  send(sizes_job(0, '{12, 90, 100, 84}, 0, "AL 1 DCI at A 12, two skipped sizes, then A 84"));
+  send(sizes_job(0, '{30, 12, 84}, 1, "AL 1 DCI at A 12 behind A 30, next size A 84"));
+  send(sizes_job(1, '{12, 140}, 0, "AL 2 DCI at A 12, next size A 140"));
+  send(sizes_job(0, '{12, 84}, 0, "AL 1 DCI at A 12, next size A 84, behind an AL 2 job"));
+  wait_idle();
+  check_counters();
+endtask
+
 // One process per test. Verilator builds each process as a function of its own, and a single
 // process that called every test made one function too large to compile with optimization.
 `define CAL_POLAR_TEST(name, call) \
@@ -1511,4 +1527,5 @@ endtask
 `CAL_POLAR_TEST("metric_stops", test_metric_stops())
 `CAL_POLAR_TEST("job_buffers", test_job_buffers())
 `CAL_POLAR_TEST("entries_full", test_entries_full())
+`CAL_POLAR_TEST("found_next_prepared", test_found_next_prepared())
 `undef CAL_POLAR_TEST

@@ -236,12 +236,18 @@ Features and targets
        limit. Limits of 144 and 352 reach 50.5% and 56.3%, at a cost well above 0.1 dB
        (``make polar-sweep``). The two
        ``early_stop`` lines are listed in ``dv/known_failures.list``.
-   * - Only the shipped configuration is simulated. The configuration of ``make lint`` and
-       ``make elab`` is checked by lint and elaboration alone, and the core at small sizes by its
-       small testbench and the proofs.
-     - The reference model decodes at list size 8 only. The small core testbench compares the
-       decided bits of clean codewords exactly, and random codes only against range checks and
-       the RTL's assertions.
+   * - The second configuration (list size 4) runs nine lines of the top-level bench, and the
+       core at small sizes runs in its small testbench and the proofs. Only the shipped build is
+       synthesized and laid out.
+     - The directed tests other than ``registers``, ``metric_limit``, ``select_tie``,
+       ``clean_set``, ``req_errors`` and ``config_edges`` are written around the shipped sizes, and
+       the others were left out for CI time. Both configurations use 8-bit internal LLRs, so that
+       width is never varied in simulation, and random jobs alone catch a model at the wrong list
+       size only weakly (1 to 6 mismatches in 900 jobs, ``config_edges`` catches it at once).
+       There is no throughput check at list size 4. The model holds at most 8 paths, 4 sizes and 8
+       RNTIs, while the top accepts up to 15 RNTIs. The small core testbench compares the decided
+       bits of clean codewords exactly, and random codes only against range checks and the RTL's
+       assertions.
    * - A configuration must have at least two RNTIs, and 1, 2 or 4 sizes.
      - With one RNTI the core's RNTI index has no bits, and at three sizes the search's arrays
        indexed by size can be read past their end. Elaboration refuses these values (the core a
@@ -356,9 +362,12 @@ Verification
        the register bench.
      - The ports of the top do not show the cycle of an event.
    * - The cancel of a size still in preparation (``cal_polar_search.sv``, state ``WalkPrepare``)
-       is reached by no test.
-     - It needs a size found while the next size's set-up or rate recovery still runs. These lines
-       count against the decoder's coverage figure.
+       is reached by no test of the decoder's ports and is excluded from its coverage.
+     - The core's timing rules it out: a found decode takes at least 108 cycles, and the next size
+       of the same job is prepared within 75 cycles of the hand-over (245 and 75 cycles measured
+       over every decodable code and the whole top-level list). ``found_next_prepared`` comes as
+       close as the ports allow, and the flow proofs' simulation bench, whose core has free timing,
+       reaches the arm.
    * - A covergroup in the decoder's top-level bench stops Verilator 5.052 with an internal error
        unless the ``std`` package is imported.
      - ``cal_polar_coverage`` imports it.

@@ -1,5 +1,5 @@
-// The polar decoder at list size 4, 8 elements per path, two sizes and four RNTIs, for lint and
-// elaboration
+// The polar decoder at list size 4, 8 elements per path, two sizes and four RNTIs, for lint,
+// elaboration and the top-level bench
 module cal_polar_decoder_l4 (
     input logic clk,
     input logic rst_n,

@@ -1,5 +1,6 @@
-// Second configuration of the polar decoder, checked by lint and elaboration only. It differs from
-// the shipped one in list size, elements per path, sizes, RNTIs, and channel and metric widths.
+// Second configuration of the polar decoder, for lint, elaboration and the top-level bench. It
+// differs from the shipped one in list size, elements per path, sizes, RNTIs, and channel and
+// metric widths.
 `include "cal_polar_typedef.svh"
 
 package cal_polar_l4_pkg;

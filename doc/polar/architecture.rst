@@ -128,8 +128,9 @@ passes only when each fails with its message.
 Lint and elaboration (``make lint``, ``make elab``) also check the top at a second configuration
 (``lint/cal_polar_l4_pkg.sv``, wrapper ``lint/cal_polar_decoder_l4.sv``): list size 4, 8 elements
 per path, 2 sizes, 4 RNTIs, 6-bit channel LLRs, an 11-bit metric and a 10-bit limit, with its
-``req_t`` and ``rsp_t`` built by ``CAL_POLAR_TYPEDEF_PORTS``. Only the shipped build is simulated
-and synthesized.
+``req_t`` and ``rsp_t`` built by ``CAL_POLAR_TYPEDEF_PORTS``. The top-level bench also runs this
+configuration (``polar_decoder_l4`` in ``dv/polar/tests.list``). Only the shipped build is
+synthesized.
 
 Intake
 ------

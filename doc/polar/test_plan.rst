@@ -60,6 +60,8 @@ Testbench
      - Clock (2.353 ns), DUT, port rules, watchdog and verdict
    * - ``tb_polar_decoder_tests.svh``
      - The tests, one task each, picked by ``+TEST=``
+   * - ``tb_polar_decoder_config.svh``
+     - ``config_edges``, written from the configuration, for both builds of the bench
    * - ``tb_polar_decoder_tasks.svh``
      - Reset, APB helpers, counter checks, job building
    * - ``tb_polar_decoder_model.svh``
@@ -693,6 +695,6 @@ its own packet until its response is taken. For example, a reset 200 cycles into
 
 ``make coverage`` measures the decoder at 99.9% of lines (1,418 of 1,420) and 99.8% of branches
 (550 of 551) after eight exclusions, with all 21 RTL cover points and all 24 covergroup bins hit,
-each RTL point also in its named run. The two lines not reached cancel a size in preparation
-(``cal_polar_search.sv``, ``WalkPrepare``). They need a size found while the next size's set-up or
-rate recovery is still running.
+each RTL point also in its named run. The two lines that cancel a size in preparation
+(``cal_polar_search.sv``, ``WalkPrepare``) were not reached, and they are now excluded with their
+reason: the core's timing rules them out at the ports (``found_next_prepared``).

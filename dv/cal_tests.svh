@@ -1,4 +1,5 @@
-// Tests, included in tb_top and selected with +TEST=name
+// Tests, included in tb_top and selected with +TEST=name. Each test runs in a process of its own,
+// listed in tb_top after the main process.
 
 localparam int unsigned Target1Limit = 8000;
 localparam int unsigned Target3SlotCycles = 53125;
@@ -212,42 +213,6 @@ task automatic end_test();
   note($sformatf("plan outcomes: %0d carrier records, %0d compared between slots, %0d skipped",
                  outcomes_recorded, outcomes_compared, outcome_skips));
   close_test("");
-endtask
-
-task automatic run_test(input string name);
-  case (name)
-    "smoke_one_cell": test_smoke_one_cell();
-    "one_cell_directed": test_one_cell_directed();
-    "commit_during_planning": test_commit_during_planning();
-    "commit_refusals": test_commit_refusals();
-    "reset_traffic": test_reset_traffic();
-    "slow_job": test_slow_job();
-    "eight_cells": test_eight_cells();
-    "cross_carrier": test_cross_carrier();
-    "feedback_rules": test_feedback_rules();
-    "drx_gap": test_drx_gap();
-    "bad_results": test_bad_results();
-    "target1": test_target1();
-    "random_slots": test_random_slots();
-    "idle_slots": test_idle_slots();
-    "test_mode": test_test_mode();
-    "y_restart": test_y_restart();
-    "sched_limits_example": test_sched_limits_example();
-    "sched_identical_carriers": test_sched_identical_carriers();
-    "sched_shared_rollback": test_sched_shared_rollback();
-    "sched_common_overflow": test_sched_common_overflow();
-    "sched_zero_limits": test_sched_zero_limits();
-    "sched_p2": test_sched_p2();
-    "sched_own_absent": test_sched_own_absent();
-    "sched_own_overflow_mmax": test_sched_own_overflow_mmax();
-    "small_parts_burst": test_small_parts_burst();
-    "p1_consecutive": test_p1_consecutive();
-    "settings_queue": test_settings_queue();
-    "late_order": test_late_order();
-    "id_exhaustion": test_id_exhaustion();
-    "active_mid_plan": test_active_mid_plan();
-    default: close_test({"no test named ", name});
-  endcase
 endtask
 
 // y_restart

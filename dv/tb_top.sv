@@ -484,6 +484,11 @@ module tb_top;
     while (!dut_up) @(posedge clk);
   endtask
 
+  // Test processes start once the main process has reset the design
+  bit test_started;
+  bit test_claimed;
+  string test_randstate;
+
   `include "cal_firmware.svh"
   `include "cal_tests.svh"
 
@@ -514,9 +519,66 @@ module tb_top;
       outcome_server();
     join_none
     reset_dut(4 + $urandom % 8, 1'b1);
-    run_test(test_name);
-    end_test();
+    test_randstate = process::self().get_randstate();
+    test_started = 1'b1;
+    @(posedge clk);
+    if (!test_claimed) close_test({"no test named ", test_name});
   end
+
+  // One process per test. Verilator builds each process as a function of its own, and one
+  // process that called every test made a function too large to compile with optimization.
+  // The test takes over the random state of the process above, so that it draws the numbers it
+  // drew when that process called it. These processes stand after that one because the simulator
+  // seeds static processes in the order they are declared. Verilator draws every process from one
+  // generator, so there the stream simply runs on.
+`ifdef VERILATOR
+`define CAL_TOP_RANDSTATE
+`else
+`define CAL_TOP_RANDSTATE process::self().set_randstate(test_randstate);
+`endif
+`define CAL_TOP_TEST(name, call) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == name) begin \
+      test_claimed = 1'b1; \
+      `CAL_TOP_RANDSTATE \
+      call; \
+      end_test(); \
+    end \
+  end
+
+  `CAL_TOP_TEST("smoke_one_cell", test_smoke_one_cell())
+  `CAL_TOP_TEST("one_cell_directed", test_one_cell_directed())
+  `CAL_TOP_TEST("commit_during_planning", test_commit_during_planning())
+  `CAL_TOP_TEST("commit_refusals", test_commit_refusals())
+  `CAL_TOP_TEST("reset_traffic", test_reset_traffic())
+  `CAL_TOP_TEST("slow_job", test_slow_job())
+  `CAL_TOP_TEST("eight_cells", test_eight_cells())
+  `CAL_TOP_TEST("cross_carrier", test_cross_carrier())
+  `CAL_TOP_TEST("feedback_rules", test_feedback_rules())
+  `CAL_TOP_TEST("drx_gap", test_drx_gap())
+  `CAL_TOP_TEST("bad_results", test_bad_results())
+  `CAL_TOP_TEST("target1", test_target1())
+  `CAL_TOP_TEST("random_slots", test_random_slots())
+  `CAL_TOP_TEST("idle_slots", test_idle_slots())
+  `CAL_TOP_TEST("test_mode", test_test_mode())
+  `CAL_TOP_TEST("y_restart", test_y_restart())
+  `CAL_TOP_TEST("sched_limits_example", test_sched_limits_example())
+  `CAL_TOP_TEST("sched_identical_carriers", test_sched_identical_carriers())
+  `CAL_TOP_TEST("sched_shared_rollback", test_sched_shared_rollback())
+  `CAL_TOP_TEST("sched_common_overflow", test_sched_common_overflow())
+  `CAL_TOP_TEST("sched_zero_limits", test_sched_zero_limits())
+  `CAL_TOP_TEST("sched_p2", test_sched_p2())
+  `CAL_TOP_TEST("sched_own_absent", test_sched_own_absent())
+  `CAL_TOP_TEST("sched_own_overflow_mmax", test_sched_own_overflow_mmax())
+  `CAL_TOP_TEST("small_parts_burst", test_small_parts_burst())
+  `CAL_TOP_TEST("p1_consecutive", test_p1_consecutive())
+  `CAL_TOP_TEST("settings_queue", test_settings_queue())
+  `CAL_TOP_TEST("late_order", test_late_order())
+  `CAL_TOP_TEST("id_exhaustion", test_id_exhaustion())
+  `CAL_TOP_TEST("active_mid_plan", test_active_mid_plan())
+`undef CAL_TOP_TEST
+`undef CAL_TOP_RANDSTATE
 
   // Cover points of the test plan, seen at the ports
   localparam int LevelTop = (JobWidth == 128) ? 35 : 29;

@@ -173,14 +173,11 @@ Verification
        ``make mutants`` until the line number is updated.
    * - Coverage runs the random tests shortened, and leaves out runs that add nothing to it.
      - A converted flagship random run covers about 15 us of simulated time a second, so coverage
-       runs one shard of 400 slots (``dv/coverage/plusargs.list``). Eight more planner runs were
-       measured to add no line, branch or cover point to the others, and run in ``make test``
-       only (``dv/coverage/skip.list``). The macro form of the memory wrapper bench is left out of
+       runs one shard of 100 slots (``dv/coverage/plusargs.list``), which was measured to reach the
+       same lines, branches and cover points as 400. Nine more planner runs were measured to add
+       no line, branch or cover point to the others, and run in ``make test`` only
+       (``dv/coverage/skip.list``). The macro form of the memory wrapper bench is left out of
        coverage, because it needs its define when the bench is built.
-   * - The planner's top-level bench still calls every test from one process.
-     - The budget and decoder benches give each test a process of its own, so that Verilator
-       compiles each test as a function of its own. The top-level bench was left as it is, and its
-       two coverage builds compile its tests as one large function at ``-O0``.
    * - The proofs of ``make formal`` have wall-clock limits.
      - On a heavily loaded machine ``cover_roll`` once reached its limit of 1,200 s, which fails the
        run. Inside ``make ci`` on this machine it took 635 s.

@@ -6,10 +6,7 @@ EQUIV ?= eqcheck
 ROUTER ?= laypnr
 
 # Simulation: compile and run in one call, four-state, exits non-zero on an error or a failed assertion
-# Each compile takes one build thread, because the runners start tests side by side and a compile
-# on the default threads took about twice the processor time (37.8 against 20.3 s for a 300-job
-# decoder random test, 134 against 122 s for a 5,000-slot planner shard).
-SIM_RUN = $(SIM) sim --timescale 1ns/1ps --build-threads 1
+SIM_RUN = $(SIM) sim --timescale 1ns/1ps
 SIM_DEFINE = -D
 # Random start state of every flop and memory of the design under test
 SIM_RANDOM_START = --two-state=random:SEED --two-state-module MODULE

@@ -290,6 +290,13 @@ Implementation
        default of the schedule, unused package constants and comments.
    * - The decoder's gate-level test is a 100-job random run.
      - ``clean_set`` had not ended after 17 minutes on the netlist and runs on the RTL only.
+   * - ``rsp`` is unknown after reset until the first response fills an entry.
+     - The response entries hold data flops without a reset, and ``rsp_valid`` is low while they
+       are unknown. The specification says nothing of ``rsp`` without ``rsp_valid``, and the
+       gate-level reset test checks the control outputs only.
+   * - The core refuses channel LLRs as wide as its internal ones.
+     - The core alone needs the rule, because its proofs drive the channel freely. Behind rate
+       recovery, which clamps to plus or minus ``ChanMax``, equal widths would be safe.
    * - ``pready`` still depends on the reset pin through a gate.
      - No port takes or offers a transfer while the pin or its synchronized copy holds reset, as
        the specification states, so the pin masks the registered ``pready``. ``prdata`` and
@@ -312,12 +319,6 @@ Verification
        generator adds those two steps. The package's puncturing pattern and its extra frozen range
        differ slightly from the standard's text, which changes no information set at AL 1, 2 or 4
        for any A (checked by the generator for A = 12 to 140).
-   * - ``.ci/run`` takes 186 processor minutes against the 180 aimed at, 26 minutes of wall time on
-       eight cores.
-     - The decoder's closure added its coverage builds and runs, its proofs and the core's mutant
-       rows to a run of 219 processor minutes. The cuts made are listed in ``tools/README.rst``.
-       The largest remaining cost is the planner's top-level bench, which still calls every test
-       from one process, so its two coverage builds each compile one large function at ``-O0``.
    * - The decoder's proofs are bounded.
      - ``make formal`` proves each property to the depth that ``dv/formal/README.rst`` gives, with
        the reason for each. K-induction of the lazy-copy property did not close and ABC's pdr had
@@ -365,6 +366,9 @@ Verification
        over every decodable code and the whole top-level list). ``found_next_prepared`` comes as
        close as the ports allow, and the flow proofs' simulation bench, whose core has free timing,
        reaches the arm.
+   * - The small core testbench decodes only codes of N = 2^``LogMaxN``.
+     - Shorter codes in a small build are decoded only at ``LogMaxN`` = 9, by the shipped core's
+       benches.
    * - A covergroup in the decoder's top-level bench stops Verilator 5.052 with an internal error
        unless the ``std`` package is imported.
      - ``cal_polar_coverage`` imports it.
@@ -374,3 +378,24 @@ Verification
      - The runner tells a build error from a test failure by the simulator's exit and the bench's
        failure lines. An elaboration ``$error`` of a mutated configuration check would pass for a
        kill. No row of the table sits on such a check.
+
+Both blocks
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - ``.ci/run`` takes 186 processor minutes (11,140 s) against the 180 aimed at, so that a
+       two-core machine ends well inside CI's limit. Its wall time on eight cores is 25 min 42 s.
+     - The run before the decoder's closure took 219 processor minutes. The closure added the
+       decoder's coverage builds and runs, its proofs, the core's mutant rows, the second
+       configuration's bench and the refusals of ``make lint``, and the cuts listed in
+       ``tools/README.rst`` took about as much out. One build thread for each simulator compile
+       was tried too. It gave 184 processor minutes and 30 min 19 s of wall time, so it was left
+       out. The planner's coverage runs overlap a great deal (about 17 of its 20 longest runs each
+       add no point alone), which is where more time can come from, once runs are measured
+       together rather than one at a time.
+

@@ -693,8 +693,8 @@ pairs packets with requests as the specification does, so a job waits in decode 
 its own packet until its response is taken. For example, a reset 200 cycles into an AL 16 decode
 (``reset_decode``) counts as a cut job, while the reset that starts every test counts as idle.
 
-``make coverage`` measures the decoder at 99.9% of lines (1,418 of 1,420) and 99.8% of branches
-(550 of 551) after eight exclusions, with all 21 RTL cover points and all 24 covergroup bins hit,
-each RTL point also in its named run. The two lines that cancel a size in preparation
-(``cal_polar_search.sv``, ``WalkPrepare``) were not reached, and they are now excluded with their
-reason: the core's timing rules them out at the ports (``found_next_prepared``).
+``make coverage`` measures the decoder at 100% of lines (1,417 of 1,417) and of branches (549 of
+549) after nine exclusions, with all 21 RTL cover points and all 24 covergroup bins hit, each RTL
+point also in its named run. One exclusion is the cancel of a size in preparation
+(``cal_polar_search.sv``, ``WalkPrepare``), which the core's timing rules out at the ports
+(``found_next_prepared`` comes as close as they allow).

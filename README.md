@@ -115,8 +115,9 @@ wrappers of `rtl/lib` with the planner.
   `pslverr` leave from flops and `pready` from a flop masked by the reset, with no wait state.
 - One configuration struct (`Cfg`) sets the list size, elements per path, sizes, RNTIs and every
   width of each unit, and the records between units are built from it by the macros of
-  `rtl/polar/cal_polar_typedef.svh`. Elaboration refuses a configuration or a port record that the
-  units cannot hold. One build ships, with the values of `cal_polar_pkg::PolarCfg`.
+  `rtl/polar/cal_polar_typedef.svh`. Elaboration refuses a configuration or a record that the
+  units cannot hold. One build ships, with the values of `cal_polar_pkg::PolarCfg`, and the
+  top-level tests also run a second configuration at list size 4.
 
 The specification is `doc/polar/interface.rst`. `doc/polar/architecture.rst` explains the units,
 `doc/polar/test_plan.rst` the tests and the fixed settings of the fixed-point and early-stop
@@ -198,10 +199,12 @@ flow and the figures, and the open points are listed in `doc/known_issues.rst`.
 | The first 100 signal frames of each sweep code at its BLER-1% Es/N0, on the RTL, with the limit off and on | 400 responses equal to the model's, 98 and 97 found (A = 40), 99 and 99 (A = 140) | | `make test` (`polar_decoder sweep_frames`) |
 | Noise-only decodes without a limit that the CRC stop ended, and after which information bit on average | all 2,000 of each code, after bit 37.6 of 64 and 109.1 of 164 | | `make polar-sweep` |
 | Clock enables over 10,000 cycles without requests | high in 0 cycles | all low | `make test` (`polar_decoder idle_clock`) |
+| The second configuration (list size 4, 8 elements per path, 2 sizes, 4 RNTIs, 6-bit channel LLRs, 11-bit metrics, 10-bit limits) against the model at that configuration | 9 lines pass, among them 900 random jobs and all 681 independent codewords, each decoded to its payload | | `make test` (`polar_decoder_l4`) |
+| Builds that elaboration must refuse (three sizes, a limit as wide as the metric, port records of another configuration, a response whose `sizes_decoded` alone differs, a core and a schedule with the shipped records at N = 32) | 6 of 6 refused with their messages | all | `make lint` |
 | Worst setup slack at the slow corner, 425 MHz, with registered APB read data (the worst path was `paddr` to `prdata` at +174 ps before) | +226 ps, +2 ps by the layout estimate (commit 1657b55) | 0 or more | `make synth` |
 | Size | 328,559 cells, 57,681 flops, 2 RAM macros (`fakeram_256x64`), 3 clock gates, 46,580 um² of cells (commit 1657b55) | | `make synth` |
 | Mutants of the intake, search, output and core | 30 rows: 27 killed, M83 proved equivalent, M67 and M73 waived with their reasons | at most 2 waived | `make mutants`, `make mutant-proofs` (M83) |
-| RTL line and branch coverage over the decoder's test lists, after listed exclusions, and the test plan's cover points | 99.9% of lines (1,418 of 1,420), 99.8% of branches (550 of 551), all 21 RTL cover points and the 24 bins of the port covergroups hit | 90% | `make coverage` |
+| RTL line and branch coverage over the decoder's test lists, after listed exclusions, and the test plan's cover points | 100% of lines (1,417 of 1,417) and of branches (549 of 549) after 9 exclusions, all 21 RTL cover points and the 24 bins of the port covergroups hit | 90% | `make coverage` |
 | Lazy copy, list size, pass flags and RNTI masks, and progress of the core at N = 8 with two and four paths, request order and buffer ownership across intake, search and output | 8 bounded proofs pass (depths 20 to 48 from reset, each with its reason in `dv/formal/README.rst`), their covers are reached, and the same properties hold in random simulation at N = 8 and 16 | | `make formal` |
 | Layout of the core at full size, the search, rate recovery, intake, output and registers | 6 of 6 pass: every net routed, no router violation, setup slack at least +197 ps and hold slack at least +30 ps at the slow and fast corners, each routed unit proved equal to its RTL. The core has 294,661 cells and 39,314 um². | | `make pnr` |
 | Gate-level tests of the synthesized decoder, `random` with 100 jobs and a start from unknown values | pass: 100 responses and every counter equal to the model's, every control output known for 200 cycles after reset (commit 1657b55) | | `make pnr` (gate-level step) |

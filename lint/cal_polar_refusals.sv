@@ -4,30 +4,26 @@
 
 package cal_polar_refusal_pkg;
 
-  localparam cal_polar_pkg::cal_polar_cfg_t ThreeSizes = '{
-      ListSize: 8,
-      PePerPath: 16,
-      Sizes: 3,
-      Rntis: 8,
-      LlrBits: 8,
-      ChanBits: 7,
-      IntBits: 8,
-      MetricBits: 12,
-      LimitBits: 11
-  };
+  import cal_polar_pkg::PolarCfg;
+  import cal_polar_pkg::cal_polar_cfg_t;
 
-  // A limit as wide as the metric, so the metric's largest value is no longer above every limit
-  localparam cal_polar_pkg::cal_polar_cfg_t WideLimit = '{
-      ListSize: 8,
-      PePerPath: 16,
-      Sizes: 4,
-      Rntis: 8,
-      LlrBits: 8,
-      ChanBits: 7,
-      IntBits: 8,
-      MetricBits: 12,
-      LimitBits: 12
-  };
+  // The shipped configuration with three sizes
+  function automatic cal_polar_cfg_t three_sizes();
+    cal_polar_cfg_t cfg = PolarCfg;
+    cfg.Sizes = 3;
+    return cfg;
+  endfunction
+
+  // The shipped configuration with a limit as wide as the metric, so the metric's largest value
+  // is no longer above every limit
+  function automatic cal_polar_cfg_t wide_limit();
+    cal_polar_cfg_t cfg = PolarCfg;
+    cfg.LimitBits = cfg.MetricBits;
+    return cfg;
+  endfunction
+
+  localparam cal_polar_cfg_t ThreeSizes = three_sizes();
+  localparam cal_polar_cfg_t WideLimit = wide_limit();
 
   // The shipped response with two bits of sizes_decoded and two more payload bits, so only that
   // field tells it from the shipped record

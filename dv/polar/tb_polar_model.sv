@@ -154,30 +154,15 @@ module tb_polar_model;
     end
   endtask
 
-  // Clamps and request rules at a smaller configuration: channel LLRs of 6 bits, an 11-bit
-  // metric and two sizes
-  localparam cal_polar_cfg_t SmallCfg = '{
-      ListSize: 4,
-      PePerPath: 8,
-      Sizes: 2,
-      Rntis: 4,
-      LlrBits: 8,
-      ChanBits: 6,
-      IntBits: 8,
-      MetricBits: 11,
-      LimitBits: 10
-  };
-  localparam cal_polar_cfg_t WideMetricCfg = '{
-      ListSize: 4,
-      PePerPath: 8,
-      Sizes: 2,
-      Rntis: 4,
-      LlrBits: 8,
-      ChanBits: 6,
-      IntBits: 8,
-      MetricBits: 20,
-      LimitBits: 10
-  };
+  // Clamps and request rules at the second configuration: channel LLRs of 6 bits, an 11-bit
+  // metric and two sizes. The wide one differs only in a metric that never clamps here.
+  function automatic cal_polar_cfg_t with_metric_bits(cal_polar_cfg_t cfg, int unsigned bits);
+    cfg.MetricBits = bits;
+    return cfg;
+  endfunction
+
+  localparam cal_polar_cfg_t SmallCfg = cal_polar_l4_pkg::Cfg;
+  localparam cal_polar_cfg_t WideMetricCfg = with_metric_bits(SmallCfg, 20);
 
   task automatic test_config();
     longint unsigned state;

@@ -80,6 +80,25 @@ module cal_decode_lanes #(
   bit presenting_bogus;
   bit [63:0] presented;
 
+  // Results queued by a test go ahead of the automatic ones. Each waits its gap of idle cycles
+  // after the handshake before it, so a gap of 0 keeps the stream valid in consecutive cycles.
+  typedef struct {
+    bit [63:0]   word;
+    int unsigned gap;
+  } queued_result_t;
+  queued_result_t queued_results[$];
+
+  // Ids outstanding at the ports per lane, which is the lane's count once the block is quiet
+  bit port_ids[bit [15:0]];
+  int unsigned port_open[Lanes];
+  longint unsigned port_freed[Lanes];
+
+  // Accepted results
+  longint unsigned last_result_at;
+  bit record_results = 1'b0;
+  longint unsigned recorded_at[$];
+  bit recorded_lane[$];
+
   initial begin
     job_tready = '0;
     res_tvalid = 1'b0;
@@ -90,6 +109,8 @@ module cal_decode_lanes #(
     for (int l = 0; l < Lanes; l++) begin
       busy_percent[l] = 0;
       in_lane[l] = 0;
+      port_open[l] = 0;
+      port_freed[l] = 0;
       hold_next[l] = 1'b0;
       jobs_seen[l] = 0;
       jobs_since_hold[l] = 0;
@@ -237,6 +258,36 @@ module cal_decode_lanes #(
       slot_tick[tick_cell][slot_key(tick_frame, tick_slot)] = cell_ticks[tick_cell];
     end
 
+    // Port counts. A result never frees the id of a job accepted in its own cycle.
+    if (!rst_n) begin
+      port_ids.delete();
+      for (int l = 0; l < Lanes; l++) port_open[l] = 0;
+    end else begin
+      if (res_tvalid && res_tready) begin
+        bit [15:0] rid;
+        rid = res_tdata[15:0];
+        last_result_at = now;
+        if (record_results) begin
+          recorded_at.push_back(now);
+          recorded_lane.push_back(rid[13]);
+        end
+        if (rid[15:14] == 2'(current_epoch) && port_ids.exists(rid)) begin
+          port_ids.delete(rid);
+          port_open[rid[13]]--;
+          port_freed[rid[13]]++;
+        end
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        bit [127:0] wide;
+        wide = 128'(job_tdata[l]);
+        if (job_tvalid[l] && job_tready[l] && !port_ids.exists(wide[15:0]) &&
+            int'(wide[13]) < Lanes) begin
+          port_ids[wide[15:0]] = 1'b1;
+          port_open[wide[13]]++;
+        end
+      end
+    end
+
     // Job handshakes. The testbench counts a job offered in reset as an error, and the lane
     // does not take it.
     for (int l = 0; l < Lanes; l++) begin
@@ -267,7 +318,16 @@ module cal_decode_lanes #(
     end
 
     // Next result
-    if (!presenting && !paused && auto_results) begin
+    if (!presenting && queued_results.size() != 0) begin
+      if (queued_results[0].gap != 0) begin
+        queued_results[0].gap--;
+      end else begin
+        queued_result_t next;
+        next = queued_results.pop_front();
+        presented = next.word;
+        presenting = 1'b1;
+      end
+    end else if (!presenting && !paused && auto_results) begin
       if (stale_percent != 0 && ($urandom % 100) < stale_percent) begin
         presented = stale_result();
         presenting = 1'b1;
@@ -359,7 +419,31 @@ module cal_decode_lanes #(
   endfunction
 
   function automatic bit idle();
-    return pending.size() == 0 && !presenting;
+    return pending.size() == 0 && !presenting && queued_results.size() == 0;
+  endfunction
+
+  // Results with nothing found for up to count unanswered jobs of a lane, picked at random, the
+  // first after gap idle cycles and the rest back to back. Returns how many were queued.
+  function automatic int unsigned queue_lane_results(int unsigned lane, int unsigned count,
+                                                     int unsigned gap);
+    int unsigned index[$];
+    int unsigned picked[$];
+    foreach (pending[i]) if (pending[i].lane == lane && !pending[i].held) index.push_back(i);
+    index.shuffle();
+    for (int i = 0; i < index.size() && i < int'(count); i++) begin
+      queued_result_t entry;
+      entry.word = result_word(pending[index[i]].id, pending[index[i]].carrier, 1'b0, 3'd0);
+      entry.gap = (i == 0) ? gap : 0;
+      queued_results.push_back(entry);
+      picked.push_back(index[i]);
+    end
+    picked.rsort();
+    foreach (picked[i]) remove_pending(picked[i]);
+    return picked.size();
+  endfunction
+
+  function automatic bit results_queued();
+    return queued_results.size() != 0 || presenting;
   endfunction
 
   function automatic void set_busy(int unsigned percent);

@@ -3198,3 +3198,235 @@ task automatic test_ce_before_jobs();
   fw_set_active(8'h03);
   ce_order_slots(2, "cell 1 scheduled by cell 0");
 endtask
+
+// lane_choice
+
+// Each checked plan starts with the block quiet: every plan complete, no result on the stream
+// and none accepted for 32 cycles. A lane's count is then its ids outstanding at the ports. The
+// test holds every result during the plan, the lanes are always ready with thousands of free
+// ids, and each candidate is one job, so one job at most is chosen a cycle.
+//
+// With G the difference of the counts at the start and N the plan's jobs, the bounds are these.
+// A job counts from the second cycle after it was given, so a choice misses at most the job of
+// the cycle before.
+// - Until the lower lane catches up, the missed job can only be its own, so it still looks
+//   lower. A plan with N <= G sends all its jobs to the lower lane, with no margin.
+// - With d the difference of the true counts, a choice that misses a job of lane 0 sees d - 1,
+//   and the tie goes to lane 1. So lane 0 gets the job exactly when d <= 0, likewise for lane 1,
+//   and a choice that misses nothing takes the lower lane or the one not used last. Every job
+//   moves d one step toward 0 from |d| >= 2 and keeps |d| <= 1, so a plan with N > G ends with
+//   the counts at most 1 apart.
+// A job counted a cycle later can end them 2 apart. A block that miscounts by 3 or more ends
+// outside the bound once N is above both its own difference and the true one.
+
+localparam int unsigned LaneRun = 120;
+localparam int unsigned LaneRounds = 10;
+localparam int unsigned LaneMaxJobs = 330;
+
+int unsigned lane_plans;
+int unsigned lane_plans_within;
+
+// A plan of exactly the given number of jobs (1 to 330) in every slot, on one occasion of N = 48.
+// Each set has a DCI size of its own, and a level no more candidates than CCE positions, so no
+// two candidates merge.
+function automatic cell_cfg_t lane_cell(int unsigned jobs, bit spread);
+  cell_cfg_t cfg = empty_cell(1);
+  int unsigned cap[NumLevels] = '{8, 8, 8, 6, 3};
+  int unsigned m[NumSets][NumLevels];
+  int unsigned left = jobs;
+  for (int k = 0; k < NumSets; k++)
+    for (int l = 0; l < NumLevels; l++) begin
+      m[k][l] = 0;
+      if (!spread && left != 0) begin
+        m[k][l] = left < cap[l] ? left : cap[l];
+        left -= m[k][l];
+      end
+    end
+  while (left != 0) begin
+    int unsigned k = $urandom % NumSets;
+    int unsigned l = $urandom % NumLevels;
+    if (m[k][l] < cap[l]) begin
+      m[k][l]++;
+      left--;
+    end
+  end
+  for (int k = 0; k < NumSets; k++) begin
+    if (m[k][0] + m[k][1] + m[k][2] + m[k][3] + m[k][4] == 0) continue;
+    cfg.sets[k] = every_slot_set(0, 0, k < 2, k < 2 ? 0 : k - 2, 8'(40 + 2 * k), 8'd0,
+                                 levels(m[k][0], m[k][1], m[k][2], m[k][3], m[k][4]));
+  end
+  return cfg;
+endfunction
+
+task automatic lane_quiesce();
+  forever begin
+    @(posedge clk);
+    if (model.pending_plans() == 0 && quiet_cycles >= 32 && !u_lanes.results_queued() &&
+        !res_tvalid && u_lanes.now - u_lanes.last_result_at >= 32)
+      break;
+  end
+endtask
+
+function automatic int unsigned lane_gap();
+  int unsigned c0 = u_lanes.port_open[0];
+  int unsigned c1 = u_lanes.port_open[1];
+  return c0 > c1 ? c0 - c1 : c1 - c0;
+endfunction
+
+function automatic void check_lane_split(int unsigned c0, int unsigned c1, int unsigned n0,
+                                         int unsigned n1, string what);
+  int unsigned gap = c0 > c1 ? c0 - c1 : c1 - c0;
+  int unsigned low = c0 <= c1 ? 0 : 1;
+  int signed apart = int'(c0 + n0) - int'(c1 + n1);
+  string text = $sformatf("%s: counts %0d and %0d, %0d jobs, %0d on lane 0 and %0d on lane 1",
+                          what, c0, c1, n0 + n1, n0, n1);
+  lane_plans++;
+  if (apart < 0) apart = -apart;
+  if (n0 + n1 <= gap) begin
+    lane_plans_within++;
+    check((low == 0 ? n0 : n1) == n0 + n1, $sformatf("%s, expected all on lane %0d", text, low));
+  end else begin
+    check(apart <= 1, $sformatf("%s, counts end %0d apart, expected at most 1", text, apart));
+  end
+  note(text);
+endfunction
+
+// One checked plan, planned by the tick that carries the commit of its tables
+task automatic lane_plan(input int unsigned jobs, input bit spread, input string what);
+  int unsigned c0;
+  int unsigned c1;
+  int unsigned n0;
+  int unsigned n1;
+  longint unsigned freed;
+  bit accepted;
+  lane_quiesce();
+  c0 = u_lanes.port_open[0];
+  c1 = u_lanes.port_open[1];
+  freed = u_lanes.port_freed[0] + u_lanes.port_freed[1];
+  fw_cfg[0] = lane_cell(jobs, spread);
+  fw_configure(0, fw_cfg[0], accepted);
+  check(accepted, $sformatf("%s: tables of %0d jobs taken", what, jobs));
+  lane_quiesce();
+  check(u_lanes.port_freed[0] + u_lanes.port_freed[1] == freed,
+        $sformatf("%s: no result during the plan", what));
+  n0 = u_lanes.port_open[0] - c0;
+  n1 = u_lanes.port_open[1] - c1;
+  check(n0 + n1 == jobs, $sformatf("%s: %0d jobs, expected %0d", what, n0 + n1, jobs));
+  check_lane_split(c0, c1, n0, n1, what);
+endtask
+
+task automatic lane_results_out();
+  while (u_lanes.results_queued() || res_tvalid) @(posedge clk);
+endtask
+
+// One result of lane x alone, then one of lane x and at once a run of LaneRun of lane y. A block
+// that charges the run to lane x believes lane x far below lane y, the other way round.
+task automatic lane_directed_release(input int unsigned x);
+  int unsigned y = 1 - x;
+  int unsigned queued;
+  int unsigned size;
+  bit as_meant;
+  u_lanes.recorded_at.delete();
+  u_lanes.recorded_lane.delete();
+  u_lanes.record_results = 1'b1;
+  queued = u_lanes.queue_lane_results(x, 1, 0);
+  queued += u_lanes.queue_lane_results(x, 1, 16);
+  queued += u_lanes.queue_lane_results(y, LaneRun, 0);
+  check(queued == LaneRun + 2, $sformatf("%0d results queued, expected %0d", queued,
+                                         LaneRun + 2));
+  lane_results_out();
+  u_lanes.record_results = 1'b0;
+
+  // The run must really be back to back
+  size = u_lanes.recorded_at.size();
+  as_meant = size == LaneRun + 2 && u_lanes.recorded_lane[0] == 1'(x) &&
+      u_lanes.recorded_lane[1] == 1'(x) && u_lanes.recorded_at[1] > u_lanes.recorded_at[0] + 1;
+  for (int i = 2; i < size && as_meant; i++)
+    as_meant = u_lanes.recorded_lane[i] == 1'(y) &&
+        u_lanes.recorded_at[i] == u_lanes.recorded_at[i - 1] + 1;
+  check(as_meant, $sformatf("one result of lane %0d and %0d of lane %0d accepted back to back",
+                            x, LaneRun, y));
+  note($sformatf("run of %0d results on lane %0d: counts %0d and %0d", LaneRun, y,
+                 u_lanes.port_open[0], u_lanes.port_open[1]));
+endtask
+
+// A random part of the unanswered jobs, in runs of one lane of 1 to 24 results, each joined to
+// the one before or after 1 to 12 idle cycles. Above 1,200 jobs all but 600 are answered, to
+// stay far from the ids of a lane.
+task automatic lane_random_release(output int unsigned switches);
+  int unsigned total = u_lanes.in_lane[0] + u_lanes.in_lane[1];
+  int unsigned target = urange(total / 4, total);
+  int unsigned released = 0;
+  if (total > 1200 && target < total - 600) target = total - 600;
+  u_lanes.recorded_at.delete();
+  u_lanes.recorded_lane.delete();
+  u_lanes.record_results = 1'b1;
+  while (released < target) begin
+    int unsigned lane = $urandom % 2;
+    int unsigned length = urange(1, 24);
+    int unsigned gap = chance(60) ? 0 : urange(1, 12);
+    int unsigned got;
+    if (length > target - released) length = target - released;
+    if (u_lanes.in_lane[lane] == 0) lane = 1 - lane;
+    got = u_lanes.queue_lane_results(lane, length, gap);
+    if (got == 0) break;
+    released += got;
+  end
+  lane_results_out();
+  u_lanes.record_results = 1'b0;
+
+  // Lane changes between results accepted in consecutive cycles
+  switches = 0;
+  for (int i = 1; i < u_lanes.recorded_at.size(); i++)
+    if (u_lanes.recorded_at[i] == u_lanes.recorded_at[i - 1] + 1 &&
+        u_lanes.recorded_lane[i] != u_lanes.recorded_lane[i - 1])
+      switches++;
+  note($sformatf("%0d of %0d results released, %0d lane changes back to back: counts %0d and %0d",
+                 released, total, switches, u_lanes.port_open[0], u_lanes.port_open[1]));
+endtask
+
+task automatic test_lane_choice();
+  int unsigned gap;
+  int unsigned switches;
+  int unsigned all_switches = 0;
+  if (Lanes < 2) begin
+    note("one lane in this build");
+    fw_start(0);
+    return;
+  end
+  // The commit's own tick plans a job, so that the model sees the swap before the next writes
+  traffic_clean();
+  u_lanes.capacity = IdsPerLane;
+  fw_cfg[0] = lane_cell(1, 1'b0);
+  fw_start(3);
+  fw_follow_cell(0, $urandom);
+  fw_set_active(8'h01);
+  fw_configure_cells(8'h01);
+  wait_drained(32);
+  u_lanes.auto_results = 1'b0;
+
+  // Directed rounds, the run on lane 1 and then on lane 0
+  lane_plan(300, 1'b0, "from empty lanes");
+  for (int x = 0; x < 2; x++) begin
+    lane_directed_release(x);
+    gap = lane_gap();
+    check(gap >= LaneRun - 4, $sformatf("counts %0d apart after the run", gap));
+    lane_plan(gap < 1 ? 1 : gap > LaneMaxJobs ? LaneMaxJobs : gap, 1'b0,
+              $sformatf("run on lane %0d, the difference", 1 - x));
+    lane_plan(61, 1'b1, $sformatf("run on lane %0d, 61 jobs", 1 - x));
+  end
+
+  // Random rounds
+  for (int r = 0; r < LaneRounds; r++) begin
+    lane_plan(urange(1, LaneMaxJobs), 1'b1, $sformatf("round %0d, build-up", r));
+    lane_random_release(switches);
+    all_switches += switches;
+    gap = lane_gap();
+    if (gap >= 1 && chance(50))
+      lane_plan(urange(1, gap < LaneMaxJobs ? gap : LaneMaxJobs), 1'b1,
+                $sformatf("round %0d, within the difference", r));
+    else lane_plan(urange(1, LaneMaxJobs), 1'b1, $sformatf("round %0d", r));
+  end
+  note($sformatf("%0d plans checked, %0d within the difference, %0d lane changes back to back",
+                 lane_plans, lane_plans_within, all_switches));
+endtask

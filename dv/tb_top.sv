@@ -579,6 +579,7 @@ module tb_top;
   `CAL_TOP_TEST("active_mid_plan", test_active_mid_plan())
   `CAL_TOP_TEST("reserved_bits", test_reserved_bits())
   `CAL_TOP_TEST("ce_before_jobs", test_ce_before_jobs())
+  `CAL_TOP_TEST("lane_choice", test_lane_choice())
 `undef CAL_TOP_TEST
 `undef CAL_TOP_RANDSTATE
 

@@ -99,6 +99,11 @@ module cal_decode_lanes #(
   longint unsigned recorded_at[$];
   bit recorded_lane[$];
 
+  // Accepted jobs, in the order of each port
+  bit record_jobs = 1'b0;
+  int unsigned job_port[$];
+  bit [15:0] job_id[$];
+
   initial begin
     job_tready = '0;
     res_tvalid = 1'b0;
@@ -307,6 +312,10 @@ module cal_decode_lanes #(
         end
         add_pending(job);
         jobs_seen[l]++;
+        if (record_jobs) begin
+          job_port.push_back(l);
+          job_id.push_back(job.id);
+        end
       end
     end
 
@@ -440,6 +449,17 @@ module cal_decode_lanes #(
     picked.rsort();
     foreach (picked[i]) remove_pending(picked[i]);
     return picked.size();
+  endfunction
+
+  // Indices of a block of 64 outstanding at the ports, in any epoch
+  function automatic int unsigned port_open_in_block(int unsigned lane, int unsigned block);
+    int unsigned count = 0;
+    for (int i = 0; i < 64; i++) begin
+      bit open = 1'b0;
+      for (int e = 0; e < 4; e++) open |= port_ids.exists({2'(e), 1'(lane), 13'(block * 64 + i)});
+      count += open;
+    end
+    return count;
   endfunction
 
   function automatic bit results_queued();

@@ -3202,29 +3202,80 @@ endtask
 // lane_choice
 
 // Each checked plan starts with the block quiet: every plan complete, no result on the stream
-// and none accepted for 32 cycles. A lane's count is then its ids outstanding at the ports. The
-// test holds every result during the plan, the lanes are always ready with thousands of free
-// ids, and each candidate is one job, so one job at most is chosen a cycle.
+// and none accepted for 32 cycles. A lane's count is then its ids outstanding at the ports, and
+// its last move to a new block of ids is long past. The test holds every result during the plan,
+// the lanes are always ready with thousands of free ids, and each candidate is one job, so one
+// job at most is chosen a cycle.
 //
-// With G the difference of the counts at the start and N the plan's jobs, the bounds are these.
-// A job counts from the second cycle after it was given, so a choice misses at most the job of
-// the cycle before.
+// A lane is a queue, so its port shows its jobs in the order they were given. With the ids
+// outstanding at the start, the ports also show which of them filled their block of 64. Hidden
+// are the cycles of the jobs and so how the two lanes' sequences interleave. We therefore replay
+// the rule over every timing, breadth first over cycles. A state holds the jobs given per lane,
+// the lane given a job in the cycle before (not counted yet), the lane used last, and per lane
+// the cycles left without an id and the cycles since its last move (capped at 4). In each cycle
+// the emitter may stay idle, or give one job to the lane that the rule picks:
+// - A lane without an id cannot take the job. If neither can, the job waits.
+// - Of two lanes that can take it, the lower count wins, the job of the cycle before left out,
+//   and a tie goes to the lane not used last.
+// - The job must be that lane's next recorded one. If it fills its block in cycle f, the lane
+//   has no id in cycles f + 1 to max(f + 1, s + 4), with s the cycle of its last move, and it
+//   moves in the last of them.
+// The plan passes when some timing gives every recorded job. Only states the rule reaches are
+// kept, a band a few jobs wide along the plan, and a search above LaneSearchStates fails.
+//
+// The search runs once for each lane used last at the start. No job is given between the
+// checked plans, so the lanes used last where the previous search ended are also checked, and
+// lane 1 before the first plan after reset.
+//
+// Plans in which no block fills keep the closed-form bounds as a second check. With G the
+// difference of the counts at the start and N the plan's jobs, a choice misses at most the job
+// of the cycle before.
 // - Until the lower lane catches up, the missed job can only be its own, so it still looks
-//   lower. A plan with N <= G sends all its jobs to the lower lane, with no margin.
+//   lower. A plan with N <= G sends all its jobs to the lower lane.
 // - With d the difference of the true counts, a choice that misses a job of lane 0 sees d - 1,
 //   and the tie goes to lane 1. So lane 0 gets the job exactly when d <= 0, likewise for lane 1,
 //   and a choice that misses nothing takes the lower lane or the one not used last. Every job
 //   moves d one step toward 0 from |d| >= 2 and keeps |d| <= 1, so a plan with N > G ends with
 //   the counts at most 1 apart.
-// A job counted a cycle later can end them 2 apart. A block that miscounts by 3 or more ends
-// outside the bound once N is above both its own difference and the true one.
 
 localparam int unsigned LaneRun = 120;
 localparam int unsigned LaneRounds = 10;
 localparam int unsigned LaneMaxJobs = 330;
+localparam int unsigned LaneBlocks = IdsPerLane / 64;
+localparam int unsigned LaneSearchStates = 200_000;
 
 int unsigned lane_plans;
 int unsigned lane_plans_within;
+int unsigned lane_plans_filling;
+int unsigned lane_search_largest;
+
+// Plan start and the plan's jobs per lane
+int unsigned lane_count[2];
+int unsigned lane_block_open[2][LaneBlocks];
+int unsigned lane_jobs[2];
+bit lane_fill[2][512];
+
+// Block each lane takes ids from, -1 once it is full or before the first job
+int lane_block[2] = '{-1, -1};
+
+// Lanes that can be the one used last at the next plan's start
+bit [1:0] lane_last_start = 2'b10;
+
+// Search state. since is the cycles since the lane's last move less one.
+typedef struct packed {
+  bit [1:0][8:0] given;
+  bit [1:0]      previous;
+  bit            last;
+  bit [1:0][1:0] stall;
+  bit [1:0][1:0] since;
+} lane_state_t;
+
+// Search results
+bit [1:0] lane_search_end;
+int unsigned lane_search_size;
+bit lane_search_undecided;
+int unsigned lane_reach[2];
+bit lane_split_seen[int unsigned];
 
 // A plan of exactly the given number of jobs (1 to 330) in every slot, on one occasion of N = 48.
 // Each set has a DCI size of its own, and a level no more candidates than CCE positions, so no
@@ -3273,14 +3324,154 @@ function automatic int unsigned lane_gap();
   return c0 > c1 ? c0 - c1 : c1 - c0;
 endfunction
 
-function automatic void check_lane_split(int unsigned c0, int unsigned c1, int unsigned n0,
-                                         int unsigned n1, string what);
+function automatic void lane_snapshot();
+  for (int l = 0; l < 2; l++) begin
+    lane_count[l] = u_lanes.port_open[l];
+    for (int b = 0; b < LaneBlocks; b++) lane_block_open[l][b] = u_lanes.port_open_in_block(l, b);
+  end
+endfunction
+
+// One lane through a cycle in which it takes no job
+function automatic lane_state_t lane_wait(lane_state_t state, int unsigned lane);
+  if (state.stall[lane] != 0) begin
+    state.stall[lane] = state.stall[lane] - 2'd1;
+    state.since[lane] = 2'd0;
+  end else if (state.since[lane] != 2'd3) begin
+    state.since[lane] = state.since[lane] + 2'd1;
+  end
+  return state;
+endfunction
+
+function automatic lane_state_t lane_give(lane_state_t state, int unsigned lane, bit fill);
+  lane_state_t next;
+  next = lane_wait(state, 1 - lane);
+  next.given[lane] = state.given[lane] + 9'd1;
+  next.previous = 2'(lane + 1);
+  next.last = 1'(lane);
+  if (fill) begin
+    next.stall[lane] = state.since[lane] == 2'd0 ? 2'd3 : state.since[lane] == 2'd1 ? 2'd2 : 2'd1;
+    next.since[lane] = 2'd0;
+  end else if (state.since[lane] != 2'd3) begin
+    next.since[lane] = state.since[lane] + 2'd1;
+  end
+  return next;
+endfunction
+
+// Lane that the rule gives a job in this state, -1 when neither can take one
+function automatic int lane_pick(lane_state_t state);
+  int seen[2];
+  if (state.stall[0] != 0 && state.stall[1] != 0) return -1;
+  if (state.stall[1] != 0) return 0;
+  if (state.stall[0] != 0) return 1;
+  for (int l = 0; l < 2; l++)
+    seen[l] = int'(lane_count[l]) + int'(state.given[l]) - int'(state.previous == 2'(l + 1));
+  if (seen[0] != seen[1]) return seen[0] < seen[1] ? 0 : 1;
+  return state.last ? 0 : 1;
+endfunction
+
+// Whether some timing gives every recorded job, starting with the given lane used last. Relaxed,
+// a lane may also take jobs past its recorded ones, taken as not filling, and every split of the
+// plan's jobs that is reached goes to lane_split_seen.
+function automatic bit lane_search(bit start_last, bit relaxed);
+  lane_state_t frontier[$];
+  lane_state_t following[$];
+  bit visited[int unsigned];
+  lane_state_t start;
+  int unsigned total = lane_jobs[0] + lane_jobs[1];
+  bit reached = 1'b0;
+  start = '0;
+  start.last = start_last;
+  start.since[0] = 2'd3;
+  start.since[1] = 2'd3;
+  visited[{3'd0, start}] = 1'b1;
+  frontier.push_back(start);
+  lane_search_end = 2'b00;
+  lane_search_undecided = 1'b0;
+  lane_reach[0] = 0;
+  lane_reach[1] = 0;
+
+  while (frontier.size() != 0) begin
+    foreach (frontier[i]) begin
+      lane_state_t state;
+      lane_state_t next[2];
+      int unsigned options;
+      int unsigned given;
+      int pick;
+      state = frontier[i];
+      given = state.given[0] + state.given[1];
+      if (given > lane_reach[0] + lane_reach[1]) begin
+        lane_reach[0] = state.given[0];
+        lane_reach[1] = state.given[1];
+      end
+      if (relaxed && given == total) lane_split_seen[state.given[0]] = 1'b1;
+      if (!relaxed && state.given[0] == lane_jobs[0] && state.given[1] == lane_jobs[1]) begin
+        reached = 1'b1;
+        lane_search_end[state.last] = 1'b1;
+      end
+
+      // Idle, or a job to the lane picked
+      next[0] = lane_wait(lane_wait(state, 0), 1);
+      next[0].previous = 2'd0;
+      options = 1;
+      pick = lane_pick(state);
+      if (pick >= 0 && given < total && (relaxed || state.given[pick] < lane_jobs[pick])) begin
+        next[1] = lane_give(state, pick, state.given[pick] < lane_jobs[pick] &&
+                                         lane_fill[pick][state.given[pick]]);
+        options = 2;
+      end
+      for (int o = 0; o < options; o++) begin
+        int unsigned key = {3'd0, next[o]};
+        if (!visited.exists(key)) begin
+          visited[key] = 1'b1;
+          following.push_back(next[o]);
+        end
+      end
+    end
+    frontier = following;
+    following.delete();
+    if (visited.size() > LaneSearchStates) begin
+      lane_search_undecided = 1'b1;
+      break;
+    end
+  end
+  lane_search_size = visited.size();
+  return reached && !lane_search_undecided;
+endfunction
+
+// Job positions in a lane's sequence that filled their block
+function automatic string lane_fill_text(int unsigned lane);
+  string text = "";
+  for (int j = 0; j < lane_jobs[lane]; j++)
+    if (lane_fill[lane][j]) text = {text, text == "" ? "" : " ", $sformatf("%0d", j)};
+  return text == "" ? "none" : text;
+endfunction
+
+// Nearest splits that the rule reaches, the fills past the recorded jobs left out
+function automatic string lane_near_splits();
+  int unsigned total = lane_jobs[0] + lane_jobs[1];
+  int unsigned found = 0;
+  string text = "";
+  bit unused;
+  lane_split_seen.delete();
+  unused = lane_search(1'b0, 1'b1);
+  unused = lane_search(1'b1, 1'b1);
+  for (int distance = 0; distance <= int'(total) && found < 4; distance++)
+    for (int side = -1; side <= 1; side += 2) begin
+      int x0 = int'(lane_jobs[0]) + side * distance;
+      if ((side == 1 && distance == 0) || x0 < 0 || x0 > int'(total)) continue;
+      if (!lane_split_seen.exists(x0) || found >= 4) continue;
+      text = {text, found == 0 ? "" : ", ", $sformatf("%0d/%0d", x0, int'(total) - x0)};
+      found++;
+    end
+  return found == 0 ? "none" : text;
+endfunction
+
+function automatic void check_lane_bounds(int unsigned n0, int unsigned n1, string text);
+  int unsigned c0 = lane_count[0];
+  int unsigned c1 = lane_count[1];
   int unsigned gap = c0 > c1 ? c0 - c1 : c1 - c0;
   int unsigned low = c0 <= c1 ? 0 : 1;
   int signed apart = int'(c0 + n0) - int'(c1 + n1);
-  string text = $sformatf("%s: counts %0d and %0d, %0d jobs, %0d on lane 0 and %0d on lane 1",
-                          what, c0, c1, n0 + n1, n0, n1);
-  lane_plans++;
   if (apart < 0) apart = -apart;
   if (n0 + n1 <= gap) begin
     lane_plans_within++;
@@ -3288,20 +3479,106 @@ function automatic void check_lane_split(int unsigned c0, int unsigned c1, int u
   end else begin
     check(apart <= 1, $sformatf("%s, counts end %0d apart, expected at most 1", text, apart));
   end
-  note(text);
+endfunction
+
+// The plan's jobs as recorded at the ports, against the rule from the snapshot of its start
+function automatic void check_lane_plan(string what);
+  string text;
+  string flags[2];
+  bit passed[2];
+  bit [1:0] ends[2];
+  bit [1:0] carried;
+  bit undecided = 1'b0;
+  bit fills = 1'b0;
+  int unsigned largest = 0;
+  int unsigned reach[2] = '{0, 0};
+  int unsigned jumps = 0;
+  string jump_text;
+  bit overflow = 1'b0;
+
+  // Fill flags, each lane staying in its block until the block is full
+  lane_jobs[0] = 0;
+  lane_jobs[1] = 0;
+  flags[0] = "";
+  flags[1] = "";
+  foreach (u_lanes.job_port[j]) begin
+    int unsigned lane = u_lanes.job_port[j];
+    bit [15:0] id = u_lanes.job_id[j];
+    int unsigned block = id[12:6];
+    bit fill;
+    if (lane > 1 || lane_jobs[lane] >= 512) begin
+      overflow = 1'b1;
+      continue;
+    end
+    if (lane_block[lane] >= 0 && block != lane_block[lane]) begin
+      if (jumps == 0)
+        jump_text = $sformatf("job %0d of lane %0d in block %0d, its block %0d not full",
+                              lane_jobs[lane], lane, block, lane_block[lane]);
+      jumps++;
+    end
+    lane_block_open[lane][block]++;
+    fill = lane_block_open[lane][block] == 64;
+    lane_fill[lane][lane_jobs[lane]] = fill;
+    flags[lane] = {flags[lane], fill ? "1" : "0"};
+    lane_block[lane] = fill ? -1 : int'(block);
+    lane_jobs[lane]++;
+    fills |= fill;
+  end
+  u_lanes.job_port.delete();
+  u_lanes.job_id.delete();
+  text = $sformatf("%s: counts %0d and %0d, %0d jobs, %0d on lane 0 and %0d on lane 1", what,
+                   lane_count[0], lane_count[1], lane_jobs[0] + lane_jobs[1], lane_jobs[0],
+                   lane_jobs[1]);
+  check(!overflow, $sformatf("%s, more than 511 jobs on a lane", text));
+  check(jumps == 0, $sformatf("%s, %0d jobs left a block early, the first %s", text, jumps,
+                              jump_text));
+
+  for (int last = 0; last < 2; last++) begin
+    passed[last] = lane_search(1'(last), 1'b0);
+    ends[last] = lane_search_end;
+    undecided |= lane_search_undecided;
+    if (lane_search_size > largest) largest = lane_search_size;
+    if (lane_reach[0] + lane_reach[1] > reach[0] + reach[1]) reach = lane_reach;
+  end
+  if (largest > lane_search_largest) lane_search_largest = largest;
+  lane_plans++;
+  if (fills) lane_plans_filling++;
+  $display("LANECASE c0=%0d c1=%0d seq0=%s seq1=%s verdict=%s", lane_count[0], lane_count[1],
+           flags[0], flags[1], passed[0] || passed[1] ? "pass" : "fail");
+
+  check(!undecided, $sformatf("%s, search above %0d states", text, LaneSearchStates));
+  if (!passed[0] && !passed[1]) begin
+    string near = lane_near_splits();
+    check(1'b0, $sformatf({"%s, fills of lane 0 at %s and of lane 1 at %s: no timing gives ",
+                           "this split, the rule follows it to %0d/%0d at most, nearest splits %s"},
+                          text, lane_fill_text(0), lane_fill_text(1), reach[0], reach[1], near));
+    lane_last_start = 2'b11;
+  end else begin
+    carried = 2'b00;
+    for (int last = 0; last < 2; last++)
+      if (lane_last_start[last] && passed[last]) carried |= ends[last];
+    check(carried != 0, $sformatf("%s, passes only with lane %0d used last, but it was lane %0d",
+                                  text, passed[0] ? 0 : 1, passed[0] ? 1 : 0));
+    lane_last_start = carried != 0 ? carried : 2'b11;
+  end
+
+  if (!fills) check_lane_bounds(lane_jobs[0], lane_jobs[1], text);
+  note($sformatf("%s, fills %s and %s, %0d states", text, lane_fill_text(0), lane_fill_text(1),
+                 largest));
 endfunction
 
 // One checked plan, planned by the tick that carries the commit of its tables
 task automatic lane_plan(input int unsigned jobs, input bit spread, input string what);
-  int unsigned c0;
-  int unsigned c1;
   int unsigned n0;
   int unsigned n1;
   longint unsigned freed;
   bit accepted;
   lane_quiesce();
-  c0 = u_lanes.port_open[0];
-  c1 = u_lanes.port_open[1];
+  check(u_lanes.job_port.size() == 0,
+        $sformatf("%s: %0d jobs since the plan before", what, u_lanes.job_port.size()));
+  u_lanes.job_port.delete();
+  u_lanes.job_id.delete();
+  lane_snapshot();
   freed = u_lanes.port_freed[0] + u_lanes.port_freed[1];
   fw_cfg[0] = lane_cell(jobs, spread);
   fw_configure(0, fw_cfg[0], accepted);
@@ -3309,10 +3586,12 @@ task automatic lane_plan(input int unsigned jobs, input bit spread, input string
   lane_quiesce();
   check(u_lanes.port_freed[0] + u_lanes.port_freed[1] == freed,
         $sformatf("%s: no result during the plan", what));
-  n0 = u_lanes.port_open[0] - c0;
-  n1 = u_lanes.port_open[1] - c1;
+  n0 = u_lanes.port_open[0] - lane_count[0];
+  n1 = u_lanes.port_open[1] - lane_count[1];
   check(n0 + n1 == jobs, $sformatf("%s: %0d jobs, expected %0d", what, n0 + n1, jobs));
-  check_lane_split(c0, c1, n0, n1, what);
+  check(u_lanes.job_port.size() == jobs,
+        $sformatf("%s: %0d jobs recorded, expected %0d", what, u_lanes.job_port.size(), jobs));
+  check_lane_plan(what);
 endtask
 
 task automatic lane_results_out();
@@ -3401,8 +3680,12 @@ task automatic test_lane_choice();
   fw_start(3);
   fw_follow_cell(0, $urandom);
   fw_set_active(8'h01);
+  if (u_lanes.jobs_seen[0] + u_lanes.jobs_seen[1] != 0) lane_last_start = 2'b11;
+  lane_snapshot();
+  u_lanes.record_jobs = 1'b1;
   fw_configure_cells(8'h01);
   wait_drained(32);
+  check_lane_plan("first plan after reset");
   u_lanes.auto_results = 1'b0;
 
   // Directed rounds, the run on lane 1 and then on lane 0
@@ -3427,6 +3710,7 @@ task automatic test_lane_choice();
                 $sformatf("round %0d, within the difference", r));
     else lane_plan(urange(1, LaneMaxJobs), 1'b1, $sformatf("round %0d", r));
   end
-  note($sformatf("%0d plans checked, %0d within the difference, %0d lane changes back to back",
-                 lane_plans, lane_plans_within, all_switches));
+  note($sformatf({"%0d plans checked, %0d with a block filled, %0d within the difference, ",
+                  "%0d lane changes back to back, largest search %0d states"}, lane_plans,
+                 lane_plans_filling, lane_plans_within, all_switches, lane_search_largest));
 endtask

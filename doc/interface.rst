@@ -334,12 +334,12 @@ layouts follow, with bit 0 the least significant bit of ``job_tdata``.
    * - 63:54
      - reserved, 0
 
-A job id is never reused while it is outstanding on its lane. It stays outstanding from the cycle after the
-job's handshake until a result with that id and the current epoch is accepted, so a result accepted
-in the same cycle as the handshake does not count for that job. A lane hands out its ids a block
-of 64 at a time (indices 64k to 64k + 63). It takes ids from one block until every id of the block
-is outstanding and then moves to another block that has a free id. Which free id of the block a job
-gets, and which block comes next, is not specified. A lane that has no free id waits.
+A job id is never reused while it is outstanding on its lane. It stays outstanding from the cycle
+after the job's handshake until a result with that id and the current epoch is accepted, so a result
+accepted in the same cycle as the handshake does not count for that job. A lane hands out its ids a
+block of 64 at a time (indices 64k to 64k + 63). It hands out the free ids of one block until none
+is left and then moves to another block that has a free id. Which free id of the block a job gets,
+and which block comes next, is not specified. A lane that has no free id waits.
 
 Each job goes to the lane with the lower count among the lanes that can take it now, and a tie goes
 to the lane not used last. A lane's count is the number of jobs given to it, including those not yet
@@ -347,21 +347,23 @@ accepted at its port, less the results that have freed its ids. The counts trail
 given to a lane counts from the second cycle after it was given, and a result from the sixth cycle
 after its handshake, because the result first passes the feedback unit and the id check. A lane
 takes one job a cycle, so when two jobs are chosen in one cycle and both lanes can take one, they go
-one to each lane. The lane used last is the lane of the latest job given, and after a cycle that
-gave one job to each lane it is the lane that the rule did not choose. After reset it is lane 1.
+one to each lane. The lane used last is the lane of the latest job given, from the cycle after it
+was given, and after a cycle that gave one job to each lane it is the lane that the rule did not
+choose. After reset it is lane 1.
 
 A lane can take a job when its queue has room (one job held back for ``job_tlast`` and two queued)
 and it has an id ready. It has no id ready from the cycle after it hands out the last free id of a
-block until it has moved to the next block. The move happens in that first cycle, or in the fourth
-cycle after the lane's previous move if that is later, and the id checks of results in those cycles
-can delay it further. For example, while no result arrives, a lane that took k ids from a block
-since moving to it is without an id for at most max(1, 4 - k) cycles once the block is full, and
-only one cycle when k is 3 or more. A job of those cycles goes to the other lane whatever the
-counts. A lane that is not ready never blocks the other.
+block up to and including the cycle in which it moves to the next block, and takes ids from the new
+block from the cycle after. The move happens in the first of those cycles, or in the fourth cycle
+after the lane's previous move if that is later, and the id checks of results in those cycles can
+delay it further. For example, while no result arrives, a lane that took k ids from a block since
+moving to it is without an id for at most max(1, 4 - k) cycles once the block is full, and only one
+cycle when k is 3 or more. A job of those cycles goes to the other lane whatever the counts, and
+when neither lane can take a job, the job waits. A lane that is not ready never blocks the other.
 
 Plans never interleave on a lane. ``job_tlast`` is set on the last job of each plan on each lane. A
-plan that sends no job on a lane sends no ``tlast`` there. The order of jobs within a plan on a lane
-is not specified.
+plan that sends no job on a lane sends no ``tlast`` there. A lane's jobs leave its port in the order
+they were given to it, but which jobs of a plan are given first is not specified.
 
 Decode lane contract
 ~~~~~~~~~~~~~~~~~~~~

@@ -3208,12 +3208,13 @@ endtask
 // job at most is chosen a cycle.
 //
 // A lane is a queue, so its port shows its jobs in the order they were given. With the ids
-// outstanding at the start, the ports also show which of them filled their block of 64. Hidden
-// are the cycles of the jobs and so how the two lanes' sequences interleave. We therefore replay
-// the rule over every timing, breadth first over cycles. A state holds the jobs given per lane,
-// the lane given a job in the cycle before (not counted yet), the lane used last, and per lane
-// the cycles left without an id and the cycles since its last move (capped at 4). In each cycle
-// the emitter may stay idle, or give one job to the lane that the rule picks:
+// outstanding at the start, the ports also show which of them filled their block of 64. They do
+// not show the cycle in which each job was given, so how the two sequences interleave is not
+// known. We therefore replay the rule over every timing, breadth first over cycles. A state
+// holds the jobs given per lane, the lane given a job in the cycle before (not counted yet), the
+// lane used last, and per lane the cycles left without an id and the cycles since its last move
+// (capped at 4). In each cycle the emitter may stay idle, or give one job to the lane that the
+// rule picks:
 // - A lane without an id cannot take the job. If neither can, the job waits.
 // - Of two lanes that can take it, the lower count wins, the job of the cycle before left out,
 //   and a tie goes to the lane not used last.

@@ -348,18 +348,20 @@ given to a lane counts from the second cycle after it was given, and a result fr
 after its handshake, because the result first passes the feedback unit and the id check. A lane
 takes one job a cycle, so when two jobs are chosen in one cycle and both lanes can take one, they go
 one to each lane. The lane used last is the lane of the latest job given, from the cycle after it
-was given, and after a cycle that gave one job to each lane it is the lane that the rule did not
-choose. After reset it is lane 1.
+was given. After a cycle that gave one job to each lane it is the lane with the higher count, or on
+a tie the lane that was used last before. After reset it is lane 1.
 
 A lane can take a job when its queue has room (one job held back for ``job_tlast`` and two queued)
 and it has an id ready. It has no id ready from the cycle after it hands out the last free id of a
 block up to and including the cycle in which it moves to the next block, and takes ids from the new
 block from the cycle after. The move happens in the first of those cycles, or in the fourth cycle
-after the lane's previous move if that is later, and the id checks of results in those cycles can
-delay it further. For example, while no result arrives, a lane that took k ids from a block since
-moving to it is without an id for at most max(1, 4 - k) cycles once the block is full, and only one
-cycle when k is 3 or more. A job of those cycles goes to the other lane whatever the counts, and
-when neither lane can take a job, the job waits. A lane that is not ready never blocks the other.
+after the lane's previous move if that is later. Each result whose id the lane checks in those
+cycles can delay the move by a cycle, so a back-to-back run of results for the lane holds it until
+the run ends, and a result that frees an id of the full block before the move ends the wait without
+a move. For example, while no result arrives, a lane that took k ids from a block since moving to it
+is without an id for at most max(1, 4 - k) cycles once the block is full. A job of those cycles goes
+to the other lane whatever the counts, and when neither lane can take a job, the job waits. A lane
+that is not ready never blocks the other.
 
 Plans never interleave on a lane. ``job_tlast`` is set on the last job of each plan on each lane. A
 plan that sends no job on a lane sends no ``tlast`` there. A lane's jobs leave its port in the order

@@ -354,14 +354,16 @@ a tie the lane that was used last before. After reset it is lane 1.
 A lane can take a job when its queue has room (one job held back for ``job_tlast`` and two queued)
 and it has an id ready. It has no id ready from the cycle after it hands out the last free id of a
 block up to and including the cycle in which it moves to the next block, and takes ids from the new
-block from the cycle after. The move happens in the first of those cycles, or in the fourth cycle
-after the lane's previous move if that is later. Each result whose id the lane checks in those
-cycles can delay the move by a cycle, so a back-to-back run of results for the lane holds it until
-the run ends, and a result that frees an id of the full block before the move ends the wait without
-a move. For example, while no result arrives, a lane that took k ids from a block since moving to it
-is without an id for at most max(1, 4 - k) cycles once the block is full. A job of those cycles goes
-to the other lane whatever the counts, and when neither lane can take a job, the job waits. A lane
-that is not ready never blocks the other.
+block from the cycle after. The move happens in the first of those cycles, or in the third cycle
+after the lane's previous move if that is later. It can come one cycle later than that at the first
+move after reset and when the lane had no other block with a free id at its previous move. Each
+result whose id the lane checks since its previous move can delay the move by a cycle, so a
+back-to-back run of results for the lane holds it until the run ends, and a result that frees an id
+of the full block before the move ends the wait without a move. For example, while no result
+arrives, a lane that took k ids from a block since moving to it is without an id for at most
+max(1, 3 - k) cycles once the block is full, or max(1, 4 - k) in the two cases above. A job of those
+cycles goes to the other lane whatever the counts, and when neither lane can take a job, the job
+waits. A lane that is not ready never blocks the other.
 
 Plans never interleave on a lane. ``job_tlast`` is set on the last job of each plan on each lane. A
 plan that sends no job on a lane sends no ``tlast`` there. A lane's jobs leave its port in the order

@@ -52,6 +52,7 @@ module cal_decode_lanes #(
   bit auto_results = 1'b1;
   bit paused = 1'b0;
   bit freeze = 1'b0;
+  bit stall[Lanes];
   bit hold_next[Lanes];
   // No result before the job's slot is on air, which is when its cell ticks for a later slot
   bit hold_until_air = 1'b0;
@@ -61,6 +62,7 @@ module cal_decode_lanes #(
   // Counts
   longint unsigned jobs_seen[Lanes];
   longint unsigned jobs_since_hold[Lanes];
+  longint unsigned last_jobs_seen[Lanes];
   longint unsigned results_sent;
   int unsigned stale_sent;
   int unsigned bogus_sent;
@@ -116,8 +118,10 @@ module cal_decode_lanes #(
       in_lane[l] = 0;
       port_open[l] = 0;
       port_freed[l] = 0;
+      stall[l] = 1'b0;
       hold_next[l] = 1'b0;
       jobs_seen[l] = 0;
+      last_jobs_seen[l] = 0;
       jobs_since_hold[l] = 0;
     end
   end
@@ -312,6 +316,7 @@ module cal_decode_lanes #(
         end
         add_pending(job);
         jobs_seen[l]++;
+        if (job_tlast[l]) last_jobs_seen[l]++;
         if (record_jobs) begin
           job_port.push_back(l);
           job_id.push_back(job.id);
@@ -356,7 +361,7 @@ module cal_decode_lanes #(
 
     // Lane readiness. No job may meet a made-up id in the same cycle, so lanes stall meanwhile.
     for (int l = 0; l < Lanes; l++) begin
-      job_tready[l] <= !freeze && !presenting_bogus && in_lane[l] < capacity &&
+      job_tready[l] <= !freeze && !stall[l] && !presenting_bogus && in_lane[l] < capacity &&
           (busy_percent[l] == 0 || ($urandom % 100) >= busy_percent[l]);
     end
   end

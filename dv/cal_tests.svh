@@ -3238,12 +3238,20 @@ endtask
 //   and a choice that misses nothing takes the lower lane or the one not used last. Every job
 //   moves d one step toward 0 from |d| >= 2 and keeps |d| <= 1, so a plan with N > G ends with
 //   the counts at most 1 apart.
+//
+// Two directed rounds close the test, without the search. In the first, one lane is held not
+// ready through a plan of 40 jobs. Its queue takes three of them, and the other lane must take the
+// rest while it is held. In the second, a candidate with two DCI sizes gives a pair of jobs at
+// equal counts. They must go one to each lane and leave the lane used last as it was, so the
+// single job that follows goes to the other lane.
 
 localparam int unsigned LaneRun = 120;
 localparam int unsigned LaneRounds = 10;
 localparam int unsigned LaneMaxJobs = 330;
 localparam int unsigned LaneBlocks = IdsPerLane / 64;
 localparam int unsigned LaneSearchStates = 200_000;
+localparam int unsigned LaneStallJobs = 40;
+localparam int unsigned LaneStallCycles = 1000;
 
 int unsigned lane_plans;
 int unsigned lane_plans_within;
@@ -3482,22 +3490,14 @@ function automatic void check_lane_bounds(int unsigned n0, int unsigned n1, stri
   end
 endfunction
 
-// The plan's jobs as recorded at the ports, against the rule from the snapshot of its start
-function automatic void check_lane_plan(string what);
-  string text;
-  string flags[2];
-  bit passed[2];
-  bit [1:0] ends[2];
-  bit [1:0] carried;
-  bit undecided = 1'b0;
-  bit fills = 1'b0;
-  int unsigned largest = 0;
-  int unsigned reach[2] = '{0, 0};
+// The plan's jobs as recorded at the ports, split by lane with the jobs that filled a block,
+// each lane staying in its block until the block is full. Returns whether a block filled.
+function automatic bit lane_take_jobs(input string what, output string flags[2],
+                                      output string text);
   int unsigned jumps = 0;
   string jump_text;
   bit overflow = 1'b0;
-
-  // Fill flags, each lane staying in its block until the block is full
+  bit fills = 1'b0;
   lane_jobs[0] = 0;
   lane_jobs[1] = 0;
   flags[0] = "";
@@ -3533,7 +3533,22 @@ function automatic void check_lane_plan(string what);
   check(!overflow, $sformatf("%s, more than 511 jobs on a lane", text));
   check(jumps == 0, $sformatf("%s, %0d jobs left a block early, the first %s", text, jumps,
                               jump_text));
+  return fills;
+endfunction
 
+// The plan's jobs against the rule from the snapshot of its start
+function automatic void check_lane_plan(string what);
+  string text;
+  string flags[2];
+  bit passed[2];
+  bit [1:0] ends[2];
+  bit [1:0] carried;
+  bit undecided = 1'b0;
+  bit fills;
+  int unsigned largest = 0;
+  int unsigned reach[2] = '{0, 0};
+
+  fills = lane_take_jobs(what, flags, text);
   for (int last = 0; last < 2; last++) begin
     passed[last] = lane_search(1'(last), 1'b0);
     ends[last] = lane_search_end;
@@ -3665,7 +3680,156 @@ task automatic lane_random_release(output int unsigned switches);
                  released, total, switches, u_lanes.port_open[0], u_lanes.port_open[1]));
 endtask
 
+// A plan of LaneStallJobs with one lane held not ready from before the tick. Its count is brought
+// down to the other's first, so the rule fills its queue (one job held back for job_tlast and two
+// queued) with three jobs. The other lane must take the rest, its last one with job_tlast, within
+// LaneStallCycles of the tick, and the held lane is let go after that or once the wait runs out.
+// The plan's last job normally comes about 500 cycles after the tick.
+task automatic lane_stalled_plan(input int unsigned held);
+  int unsigned other = 1 - held;
+  string what = $sformatf("lane %0d held", held);
+  string flags[2];
+  string text;
+  longint unsigned freed;
+  longint unsigned lasts;
+  longint unsigned tick_cycle;
+  longint unsigned waited;
+  int unsigned ticks;
+  int unsigned taken;
+  int unsigned held_taken = 0;
+  bit accepted;
+  bit configured = 1'b0;
+  bit ended;
+  lane_quiesce();
+  if (u_lanes.port_open[held] > u_lanes.port_open[other]) begin
+    void'(u_lanes.queue_lane_results(held, u_lanes.port_open[held] - u_lanes.port_open[other],
+                                     0));
+    lane_results_out();
+    lane_quiesce();
+  end
+  check(u_lanes.job_port.size() == 0,
+        $sformatf("%s: %0d jobs since the plan before", what, u_lanes.job_port.size()));
+  u_lanes.job_port.delete();
+  u_lanes.job_id.delete();
+  lane_snapshot();
+  freed = u_lanes.port_freed[0] + u_lanes.port_freed[1];
+  lasts = u_lanes.last_jobs_seen[other];
+  ticks = u_timing.ticks_driven;
+  u_lanes.stall[held] = 1'b1;
+  fw_cfg[0] = lane_cell(LaneStallJobs, 1'b1);
+  fork
+    begin
+      fw_configure(0, fw_cfg[0], accepted);
+      configured = 1'b1;
+    end
+    begin
+      while (u_timing.ticks_driven == ticks && !configured) @(posedge clk);
+      tick_cycle = cycle;
+      while (u_lanes.last_jobs_seen[other] == lasts && cycle - tick_cycle < LaneStallCycles)
+        @(posedge clk);
+      waited = cycle - tick_cycle;
+    end
+  join
+  check(accepted, $sformatf("%s: tables of %0d jobs taken", what, LaneStallJobs));
+
+  // Jobs at the ports while held
+  ended = u_lanes.last_jobs_seen[other] != lasts;
+  taken = u_lanes.job_port.size();
+  foreach (u_lanes.job_port[j]) held_taken += u_lanes.job_port[j] == held;
+  check(held_taken == 0, $sformatf("%s: %0d jobs accepted on it", what, held_taken));
+  check(ended && taken + 3 >= LaneStallJobs,
+        $sformatf({"%s: lane %0d took %0d of %0d jobs in %0d cycles after the tick, %s, ",
+                   "expected at least %0d and the last with job_tlast"}, what, other, taken,
+                  LaneStallJobs, waited, ended ? "the last with job_tlast" : "none with job_tlast",
+                  LaneStallJobs - 3));
+
+  // Released, the held lane's queue drains and nothing more goes to the other lane
+  u_lanes.stall[held] = 1'b0;
+  lane_quiesce();
+  check(u_lanes.port_freed[0] + u_lanes.port_freed[1] == freed,
+        $sformatf("%s: no result during the plan", what));
+  check(u_lanes.job_port.size() == LaneStallJobs,
+        $sformatf("%s: %0d jobs recorded, expected %0d", what, u_lanes.job_port.size(),
+                  LaneStallJobs));
+  void'(lane_take_jobs(what, flags, text));
+  check(lane_jobs[other] == taken && lane_jobs[held] == 3,
+        $sformatf("%s, %0d on lane %0d while held, expected 3 on lane %0d and the rest there",
+                  text, taken, other, held));
+  lane_last_start = 2'(1 << other);
+  note($sformatf("%s, the last on lane %0d %0d cycles after the tick", text, other, waited));
+endtask
+
+// One candidate with two DCI sizes, so two jobs
+function automatic cell_cfg_t lane_pair_cell();
+  cell_cfg_t cfg = empty_cell(1);
+  cfg.sets[0] = every_slot_set(0, 0, 1'b1, 0, 8'd40, 8'd42, levels(1, 0, 0, 0, 0));
+  return cfg;
+endfunction
+
+// Equal counts, one job (to lane U), one result of lane U, the pair and one more job, which must
+// go to the lane other than U.
+//
+// With the counts equal and U used last, a pair given in one cycle goes one to each lane and, as
+// on any tie, leaves U used last. Given in two cycles, the first goes to the other lane and the
+// second to U, by the tie or by the lower count, so U is used last again.
+task automatic lane_pair_round(input int unsigned round, output int unsigned used);
+  string what = $sformatf("pair %0d", round);
+  string flags[2];
+  string text;
+  int unsigned counts_at_start[2];
+  int unsigned gap;
+  longint unsigned freed;
+  bit accepted;
+
+  // Equal counts
+  lane_quiesce();
+  gap = lane_gap();
+  if (gap == 1) begin
+    lane_plan(1, 1'b0, {what, ", counts one apart"});
+  end else if (gap > 1) begin
+    void'(u_lanes.queue_lane_results(u_lanes.port_open[0] > u_lanes.port_open[1] ? 0 : 1, gap,
+                                     0));
+    lane_results_out();
+  end
+  check(lane_gap() == 0, $sformatf("%s: counts %0d and %0d, expected equal", what,
+                                   u_lanes.port_open[0], u_lanes.port_open[1]));
+
+  // One job, then its lane's count back down
+  counts_at_start = u_lanes.port_open;
+  lane_plan(1, 1'b0, {what, ", one job"});
+  used = u_lanes.port_open[1] != counts_at_start[1] ? 1 : 0;
+  check(u_lanes.queue_lane_results(used, 1, 0) == 1, $sformatf("%s: one result of lane %0d",
+                                                               what, used));
+  lane_results_out();
+
+  // The pair
+  lane_quiesce();
+  check(u_lanes.job_port.size() == 0,
+        $sformatf("%s: %0d jobs since the plan before", what, u_lanes.job_port.size()));
+  u_lanes.job_port.delete();
+  u_lanes.job_id.delete();
+  lane_snapshot();
+  freed = u_lanes.port_freed[0] + u_lanes.port_freed[1];
+  fw_cfg[0] = lane_pair_cell();
+  fw_configure(0, fw_cfg[0], accepted);
+  check(accepted, $sformatf("%s: tables of two jobs taken", what));
+  lane_quiesce();
+  check(u_lanes.port_freed[0] + u_lanes.port_freed[1] == freed,
+        $sformatf("%s: no result during the plan", what));
+  void'(lane_take_jobs({what, ", two jobs"}, flags, text));
+  check(lane_jobs[0] == 1 && lane_jobs[1] == 1, $sformatf("%s, expected one on each lane", text));
+  lane_last_start = 2'(1 << used);
+
+  // One job, to the lane not used last
+  counts_at_start = u_lanes.port_open;
+  lane_plan(1, 1'b0, {what, ", one job after the pair"});
+  check(u_lanes.port_open[1 - used] == counts_at_start[1 - used] + 1,
+        $sformatf("%s: the job after the pair went to lane %0d, expected lane %0d", what, used,
+                  1 - used));
+endtask
+
 task automatic test_lane_choice();
+  int unsigned used[2];
   int unsigned gap;
   int unsigned switches;
   int unsigned all_switches = 0;
@@ -3711,6 +3875,11 @@ task automatic test_lane_choice();
                 $sformatf("round %0d, within the difference", r));
     else lane_plan(urange(1, LaneMaxJobs), 1'b1, $sformatf("round %0d", r));
   end
+
+  // A lane held not ready, then the lane used last after a pair, twice
+  for (int held = 0; held < 2; held++) lane_stalled_plan(held);
+  for (int round = 0; round < 2; round++) lane_pair_round(round, used[round]);
+  check(used[0] != used[1], $sformatf("lane %0d used last going into both pairs", used[0]));
   note($sformatf({"%0d plans checked, %0d with a block filled, %0d within the difference, ",
                   "%0d lane changes back to back, largest search %0d states"}, lane_plans,
                  lane_plans_filling, lane_plans_within, all_switches, lane_search_largest));

@@ -273,17 +273,17 @@ module cal_decode_lanes #(
       for (int l = 0; l < Lanes; l++) port_open[l] = 0;
     end else begin
       if (res_tvalid && res_tready) begin
-        bit [15:0] rid;
-        rid = res_tdata[15:0];
+        bit [15:0] result_id;
+        result_id = res_tdata[15:0];
         last_result_at = now;
         if (record_results) begin
           recorded_at.push_back(now);
-          recorded_lane.push_back(rid[13]);
+          recorded_lane.push_back(result_id[13]);
         end
-        if (rid[15:14] == 2'(current_epoch) && port_ids.exists(rid)) begin
-          port_ids.delete(rid);
-          port_open[rid[13]]--;
-          port_freed[rid[13]]++;
+        if (result_id[15:14] == 2'(current_epoch) && port_ids.exists(result_id)) begin
+          port_ids.delete(result_id);
+          port_open[result_id[13]]--;
+          port_freed[result_id[13]]++;
         end
       end
       for (int l = 0; l < Lanes; l++) begin

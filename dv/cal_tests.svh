@@ -3219,8 +3219,9 @@ endtask
 // - Of two lanes that can take it, the lower count wins, the job of the cycle before left out,
 //   and a tie goes to the lane not used last.
 // - The job must be that lane's next recorded one. If it fills its block in cycle f, the lane
-//   has no id in cycles f + 1 to max(f + 1, s + 4), with s the cycle of its last move, and it
-//   moves in the last of them.
+//   has no id in cycles f + 1 to max(f + 1, s + 3), with s the cycle of its last move, and it
+//   moves in the last of them. At the first move after reset, and when the lane had no other
+//   free block, the move can come at s + 4. The ports show neither, so both are tried.
 // The plan passes when some timing gives every recorded job. Only states the rule reaches are
 // kept, a band a few jobs wide along the plan, and a search above LaneSearchStates fails.
 //
@@ -3351,14 +3352,17 @@ function automatic lane_state_t lane_wait(lane_state_t state, int unsigned lane)
   return state;
 endfunction
 
-function automatic lane_state_t lane_give(lane_state_t state, int unsigned lane, bit fill);
+function automatic lane_state_t lane_give(lane_state_t state, int unsigned lane, bit fill,
+                                         bit late);
   lane_state_t next;
   next = lane_wait(state, 1 - lane);
   next.given[lane] = state.given[lane] + 9'd1;
   next.previous = 2'(lane + 1);
   next.last = 1'(lane);
   if (fill) begin
-    next.stall[lane] = state.since[lane] == 2'd0 ? 2'd3 : state.since[lane] == 2'd1 ? 2'd2 : 2'd1;
+    if (state.since[lane] == 2'd0) next.stall[lane] = late ? 2'd3 : 2'd2;
+    else if (state.since[lane] == 2'd1) next.stall[lane] = late ? 2'd2 : 2'd1;
+    else next.stall[lane] = 2'd1;
     next.since[lane] = 2'd0;
   end else if (state.since[lane] != 2'd3) begin
     next.since[lane] = state.since[lane] + 2'd1;
@@ -3402,7 +3406,8 @@ function automatic bit lane_search(bit start_last, bit relaxed);
   while (frontier.size() != 0) begin
     foreach (frontier[i]) begin
       lane_state_t state;
-      lane_state_t next[2];
+      lane_state_t next[3];
+      bit fill;
       int unsigned options;
       int unsigned given;
       int pick;
@@ -3424,9 +3429,13 @@ function automatic bit lane_search(bit start_last, bit relaxed);
       options = 1;
       pick = lane_pick(state);
       if (pick >= 0 && given < total && (relaxed || state.given[pick] < lane_jobs[pick])) begin
-        next[1] = lane_give(state, pick, state.given[pick] < lane_jobs[pick] &&
-                                         lane_fill[pick][state.given[pick]]);
+        fill = state.given[pick] < lane_jobs[pick] && lane_fill[pick][state.given[pick]];
+        next[1] = lane_give(state, pick, fill, 1'b0);
         options = 2;
+        if (fill && state.since[pick] < 2'd2) begin
+          next[2] = lane_give(state, pick, fill, 1'b1);
+          options = 3;
+        end
       end
       for (int o = 0; o < options; o++) begin
         int unsigned key = {3'd0, next[o]};
@@ -3460,10 +3469,9 @@ function automatic string lane_near_splits();
   int unsigned total = lane_jobs[0] + lane_jobs[1];
   int unsigned found = 0;
   string text = "";
-  bit unused;
   lane_split_seen.delete();
-  unused = lane_search(1'b0, 1'b1);
-  unused = lane_search(1'b1, 1'b1);
+  void'(lane_search(1'b0, 1'b1));
+  void'(lane_search(1'b1, 1'b1));
   for (int distance = 0; distance <= int'(total) && found < 4; distance++)
     for (int side = -1; side <= 1; side += 2) begin
       int x0 = int'(lane_jobs[0]) + side * distance;
@@ -3559,8 +3567,6 @@ function automatic void check_lane_plan(string what);
   if (largest > lane_search_largest) lane_search_largest = largest;
   lane_plans++;
   if (fills) lane_plans_filling++;
-  $display("LANECASE c0=%0d c1=%0d seq0=%s seq1=%s verdict=%s", lane_count[0], lane_count[1],
-           flags[0], flags[1], passed[0] || passed[1] ? "pass" : "fail");
 
   check(!undecided, $sformatf("%s, search above %0d states", text, LaneSearchStates));
   if (!passed[0] && !passed[1]) begin
@@ -3587,7 +3593,7 @@ endfunction
 task automatic lane_plan(input int unsigned jobs, input bit spread, input string what);
   int unsigned n0;
   int unsigned n1;
-  longint unsigned freed;
+  longint unsigned results;
   bit accepted;
   lane_quiesce();
   check(u_lanes.job_port.size() == 0,
@@ -3595,12 +3601,12 @@ task automatic lane_plan(input int unsigned jobs, input bit spread, input string
   u_lanes.job_port.delete();
   u_lanes.job_id.delete();
   lane_snapshot();
-  freed = u_lanes.port_freed[0] + u_lanes.port_freed[1];
+  results = u_lanes.results_sent;
   fw_cfg[0] = lane_cell(jobs, spread);
   fw_configure(0, fw_cfg[0], accepted);
   check(accepted, $sformatf("%s: tables of %0d jobs taken", what, jobs));
   lane_quiesce();
-  check(u_lanes.port_freed[0] + u_lanes.port_freed[1] == freed,
+  check(u_lanes.results_sent == results,
         $sformatf("%s: no result during the plan", what));
   n0 = u_lanes.port_open[0] - lane_count[0];
   n1 = u_lanes.port_open[1] - lane_count[1];
@@ -3690,7 +3696,7 @@ task automatic lane_stalled_plan(input int unsigned held);
   string what = $sformatf("lane %0d held", held);
   string flags[2];
   string text;
-  longint unsigned freed;
+  longint unsigned results;
   longint unsigned lasts;
   longint unsigned tick_cycle;
   longint unsigned waited;
@@ -3712,7 +3718,7 @@ task automatic lane_stalled_plan(input int unsigned held);
   u_lanes.job_port.delete();
   u_lanes.job_id.delete();
   lane_snapshot();
-  freed = u_lanes.port_freed[0] + u_lanes.port_freed[1];
+  results = u_lanes.results_sent;
   lasts = u_lanes.last_jobs_seen[other];
   ticks = u_timing.ticks_driven;
   u_lanes.stall[held] = 1'b1;
@@ -3746,7 +3752,7 @@ task automatic lane_stalled_plan(input int unsigned held);
   // Released, the held lane's queue drains and nothing more goes to the other lane
   u_lanes.stall[held] = 1'b0;
   lane_quiesce();
-  check(u_lanes.port_freed[0] + u_lanes.port_freed[1] == freed,
+  check(u_lanes.results_sent == results,
         $sformatf("%s: no result during the plan", what));
   check(u_lanes.job_port.size() == LaneStallJobs,
         $sformatf("%s: %0d jobs recorded, expected %0d", what, u_lanes.job_port.size(),
@@ -3778,7 +3784,7 @@ task automatic lane_pair_round(input int unsigned round, output int unsigned use
   string text;
   int unsigned counts_at_start[2];
   int unsigned gap;
-  longint unsigned freed;
+  longint unsigned results;
   bit accepted;
 
   // Equal counts
@@ -3809,12 +3815,12 @@ task automatic lane_pair_round(input int unsigned round, output int unsigned use
   u_lanes.job_port.delete();
   u_lanes.job_id.delete();
   lane_snapshot();
-  freed = u_lanes.port_freed[0] + u_lanes.port_freed[1];
+  results = u_lanes.results_sent;
   fw_cfg[0] = lane_pair_cell();
   fw_configure(0, fw_cfg[0], accepted);
   check(accepted, $sformatf("%s: tables of two jobs taken", what));
   lane_quiesce();
-  check(u_lanes.port_freed[0] + u_lanes.port_freed[1] == freed,
+  check(u_lanes.results_sent == results,
         $sformatf("%s: no result during the plan", what));
   void'(lane_take_jobs({what, ", two jobs"}, flags, text));
   check(lane_jobs[0] == 1 && lane_jobs[1] == 1, $sformatf("%s, expected one on each lane", text));
@@ -3850,6 +3856,9 @@ task automatic test_lane_choice();
   u_lanes.record_jobs = 1'b1;
   fw_configure_cells(8'h01);
   wait_drained(32);
+  check(u_lanes.job_port.size() == 1,
+        $sformatf("first plan after reset: %0d jobs recorded, expected 1",
+                  u_lanes.job_port.size()));
   check_lane_plan("first plan after reset");
   u_lanes.auto_results = 1'b0;
 
@@ -3875,6 +3884,8 @@ task automatic test_lane_choice();
                 $sformatf("round %0d, within the difference", r));
     else lane_plan(urange(1, LaneMaxJobs), 1'b1, $sformatf("round %0d", r));
   end
+
+  check(all_switches != 0, "no lane change between results accepted back to back");
 
   // A lane held not ready, then the lane used last after a pair, twice
   for (int held = 0; held < 2; held++) lane_stalled_plan(held);

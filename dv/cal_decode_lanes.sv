@@ -52,6 +52,7 @@ module cal_decode_lanes #(
   bit auto_results = 1'b1;
   bit paused = 1'b0;
   bit freeze = 1'b0;
+  bit stall[Lanes];
   bit hold_next[Lanes];
   // No result before the job's slot is on air, which is when its cell ticks for a later slot
   bit hold_until_air = 1'b0;
@@ -61,6 +62,7 @@ module cal_decode_lanes #(
   // Counts
   longint unsigned jobs_seen[Lanes];
   longint unsigned jobs_since_hold[Lanes];
+  longint unsigned last_jobs_seen[Lanes];
   longint unsigned results_sent;
   int unsigned stale_sent;
   int unsigned bogus_sent;
@@ -80,6 +82,30 @@ module cal_decode_lanes #(
   bit presenting_bogus;
   bit [63:0] presented;
 
+  // Results queued by a test go ahead of the automatic ones. Each waits its gap of idle cycles
+  // after the handshake before it, so a gap of 0 keeps the stream valid in consecutive cycles.
+  typedef struct {
+    bit [63:0]   word;
+    int unsigned gap;
+  } queued_result_t;
+  queued_result_t queued_results[$];
+
+  // Ids outstanding at the ports per lane, which is the lane's count once the block is quiet
+  bit port_ids[bit [15:0]];
+  int unsigned port_open[Lanes];
+  longint unsigned port_freed[Lanes];
+
+  // Accepted results
+  longint unsigned last_result_at;
+  bit record_results = 1'b0;
+  longint unsigned recorded_at[$];
+  bit recorded_lane[$];
+
+  // Accepted jobs, in the order of each port
+  bit record_jobs = 1'b0;
+  int unsigned job_port[$];
+  bit [15:0] job_id[$];
+
   initial begin
     job_tready = '0;
     res_tvalid = 1'b0;
@@ -90,8 +116,12 @@ module cal_decode_lanes #(
     for (int l = 0; l < Lanes; l++) begin
       busy_percent[l] = 0;
       in_lane[l] = 0;
+      port_open[l] = 0;
+      port_freed[l] = 0;
+      stall[l] = 1'b0;
       hold_next[l] = 1'b0;
       jobs_seen[l] = 0;
+      last_jobs_seen[l] = 0;
       jobs_since_hold[l] = 0;
     end
   end
@@ -237,6 +267,36 @@ module cal_decode_lanes #(
       slot_tick[tick_cell][slot_key(tick_frame, tick_slot)] = cell_ticks[tick_cell];
     end
 
+    // Port counts. A result never frees the id of a job accepted in its own cycle.
+    if (!rst_n) begin
+      port_ids.delete();
+      for (int l = 0; l < Lanes; l++) port_open[l] = 0;
+    end else begin
+      if (res_tvalid && res_tready) begin
+        bit [15:0] result_id;
+        result_id = res_tdata[15:0];
+        last_result_at = now;
+        if (record_results) begin
+          recorded_at.push_back(now);
+          recorded_lane.push_back(result_id[13]);
+        end
+        if (result_id[15:14] == 2'(current_epoch) && port_ids.exists(result_id)) begin
+          port_ids.delete(result_id);
+          port_open[result_id[13]]--;
+          port_freed[result_id[13]]++;
+        end
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        bit [127:0] wide;
+        wide = 128'(job_tdata[l]);
+        if (job_tvalid[l] && job_tready[l] && !port_ids.exists(wide[15:0]) &&
+            int'(wide[13]) < Lanes) begin
+          port_ids[wide[15:0]] = 1'b1;
+          port_open[wide[13]]++;
+        end
+      end
+    end
+
     // Job handshakes. The testbench counts a job offered in reset as an error, and the lane
     // does not take it.
     for (int l = 0; l < Lanes; l++) begin
@@ -256,6 +316,11 @@ module cal_decode_lanes #(
         end
         add_pending(job);
         jobs_seen[l]++;
+        if (job_tlast[l]) last_jobs_seen[l]++;
+        if (record_jobs) begin
+          job_port.push_back(l);
+          job_id.push_back(job.id);
+        end
       end
     end
 
@@ -267,7 +332,16 @@ module cal_decode_lanes #(
     end
 
     // Next result
-    if (!presenting && !paused && auto_results) begin
+    if (!presenting && queued_results.size() != 0) begin
+      if (queued_results[0].gap != 0) begin
+        queued_results[0].gap--;
+      end else begin
+        queued_result_t next;
+        next = queued_results.pop_front();
+        presented = next.word;
+        presenting = 1'b1;
+      end
+    end else if (!presenting && !paused && auto_results) begin
       if (stale_percent != 0 && ($urandom % 100) < stale_percent) begin
         presented = stale_result();
         presenting = 1'b1;
@@ -287,7 +361,7 @@ module cal_decode_lanes #(
 
     // Lane readiness. No job may meet a made-up id in the same cycle, so lanes stall meanwhile.
     for (int l = 0; l < Lanes; l++) begin
-      job_tready[l] <= !freeze && !presenting_bogus && in_lane[l] < capacity &&
+      job_tready[l] <= !freeze && !stall[l] && !presenting_bogus && in_lane[l] < capacity &&
           (busy_percent[l] == 0 || ($urandom % 100) >= busy_percent[l]);
     end
   end
@@ -359,7 +433,42 @@ module cal_decode_lanes #(
   endfunction
 
   function automatic bit idle();
-    return pending.size() == 0 && !presenting;
+    return pending.size() == 0 && !presenting && queued_results.size() == 0;
+  endfunction
+
+  // Results with nothing found for up to count unanswered jobs of a lane, picked at random, the
+  // first after gap idle cycles and the rest back to back. Returns how many were queued.
+  function automatic int unsigned queue_lane_results(int unsigned lane, int unsigned count,
+                                                     int unsigned gap);
+    int unsigned index[$];
+    int unsigned picked[$];
+    foreach (pending[i]) if (pending[i].lane == lane && !pending[i].held) index.push_back(i);
+    index.shuffle();
+    for (int i = 0; i < index.size() && i < int'(count); i++) begin
+      queued_result_t entry;
+      entry.word = result_word(pending[index[i]].id, pending[index[i]].carrier, 1'b0, 3'd0);
+      entry.gap = (i == 0) ? gap : 0;
+      queued_results.push_back(entry);
+      picked.push_back(index[i]);
+    end
+    picked.rsort();
+    foreach (picked[i]) remove_pending(picked[i]);
+    return picked.size();
+  endfunction
+
+  // Indices of a block of 64 outstanding at the ports, in any epoch
+  function automatic int unsigned port_open_in_block(int unsigned lane, int unsigned block);
+    int unsigned count = 0;
+    for (int i = 0; i < 64; i++) begin
+      bit open = 1'b0;
+      for (int e = 0; e < 4; e++) open |= port_ids.exists({2'(e), 1'(lane), 13'(block * 64 + i)});
+      count += open;
+    end
+    return count;
+  endfunction
+
+  function automatic bit results_queued();
+    return queued_results.size() != 0 || presenting;
   endfunction
 
   function automatic void set_busy(int unsigned percent);

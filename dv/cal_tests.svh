@@ -3198,3 +3198,700 @@ task automatic test_ce_before_jobs();
   fw_set_active(8'h03);
   ce_order_slots(2, "cell 1 scheduled by cell 0");
 endtask
+
+// lane_choice
+
+// Each checked plan starts with the block quiet: every plan complete, no result on the stream
+// and none accepted for 32 cycles. A lane's count is then its ids outstanding at the ports, and
+// its last move to a new block of ids is long past. The test holds every result during the plan,
+// the lanes are always ready with thousands of free ids, and each candidate is one job, so one
+// job at most is chosen a cycle.
+//
+// A lane is a queue, so its port shows its jobs in the order they were given. With the ids
+// outstanding at the start, the ports also show which of them filled their block of 64. They do
+// not show the cycle in which each job was given, so how the two sequences interleave is not
+// known. We therefore replay the rule over every timing, breadth first over cycles. A state
+// holds the jobs given per lane, the lane given a job in the cycle before (not counted yet), the
+// lane used last, and per lane the cycles left without an id and the cycles since its last move
+// (capped at 4). In each cycle the emitter may stay idle, or give one job to the lane that the
+// rule picks:
+// - A lane without an id cannot take the job. If neither can, the job waits.
+// - Of two lanes that can take it, the lower count wins, the job of the cycle before left out,
+//   and a tie goes to the lane not used last.
+// - The job must be that lane's next recorded one. If it fills its block in cycle f, the lane
+//   has no id in cycles f + 1 to max(f + 1, s + 3), with s the cycle of its last move, and it
+//   moves in the last of them. At the first move after reset, and when the lane had no other
+//   free block, the move can come at s + 4. The ports show neither, so both are tried.
+// The plan passes when some timing gives every recorded job. Only states the rule reaches are
+// kept, a band a few jobs wide along the plan, and a search above LaneSearchStates fails.
+//
+// The search runs once for each lane used last at the start. No job is given between the
+// checked plans, so the lanes used last where the previous search ended are also checked, and
+// lane 1 before the first plan after reset.
+//
+// Plans in which no block fills keep the closed-form bounds as a second check. With G the
+// difference of the counts at the start and N the plan's jobs, a choice misses at most the job
+// of the cycle before.
+// - Until the lower lane catches up, the missed job can only be its own, so it still looks
+//   lower. A plan with N <= G sends all its jobs to the lower lane.
+// - With d the difference of the true counts, a choice that misses a job of lane 0 sees d - 1,
+//   and the tie goes to lane 1. So lane 0 gets the job exactly when d <= 0, likewise for lane 1,
+//   and a choice that misses nothing takes the lower lane or the one not used last. Every job
+//   moves d one step toward 0 from |d| >= 2 and keeps |d| <= 1, so a plan with N > G ends with
+//   the counts at most 1 apart.
+//
+// Two directed rounds close the test, without the search. In the first, one lane is held not
+// ready through a plan of 40 jobs. Its queue takes three of them, and the other lane must take the
+// rest while it is held. In the second, a candidate with two DCI sizes gives a pair of jobs at
+// equal counts. They must go one to each lane and leave the lane used last as it was, so the
+// single job that follows goes to the other lane.
+
+localparam int unsigned LaneRun = 120;
+localparam int unsigned LaneRounds = 10;
+localparam int unsigned LaneMaxJobs = 330;
+localparam int unsigned LaneBlocks = IdsPerLane / 64;
+localparam int unsigned LaneSearchStates = 200_000;
+localparam int unsigned LaneStallJobs = 40;
+localparam int unsigned LaneStallCycles = 1000;
+
+int unsigned lane_plans;
+int unsigned lane_plans_within;
+int unsigned lane_plans_filling;
+int unsigned lane_search_largest;
+
+// Plan start and the plan's jobs per lane
+int unsigned lane_count[2];
+int unsigned lane_block_open[2][LaneBlocks];
+int unsigned lane_jobs[2];
+bit lane_fill[2][512];
+
+// Block each lane takes ids from, -1 once it is full or before the first job
+int lane_block[2] = '{-1, -1};
+
+// Lanes that can be the one used last at the next plan's start
+bit [1:0] lane_last_start = 2'b10;
+
+// Search state. since is the cycles since the lane's last move less one.
+typedef struct packed {
+  bit [1:0][8:0] given;
+  bit [1:0]      previous;
+  bit            last;
+  bit [1:0][1:0] stall;
+  bit [1:0][1:0] since;
+} lane_state_t;
+
+// Search results
+bit [1:0] lane_search_end;
+int unsigned lane_search_size;
+bit lane_search_undecided;
+int unsigned lane_reach[2];
+bit lane_split_seen[int unsigned];
+
+// A plan of exactly the given number of jobs (1 to 330) in every slot, on one occasion of N = 48.
+// Each set has a DCI size of its own, and a level no more candidates than CCE positions, so no
+// two candidates merge.
+function automatic cell_cfg_t lane_cell(int unsigned jobs, bit spread);
+  cell_cfg_t cfg = empty_cell(1);
+  int unsigned cap[NumLevels] = '{8, 8, 8, 6, 3};
+  int unsigned m[NumSets][NumLevels];
+  int unsigned left = jobs;
+  for (int k = 0; k < NumSets; k++)
+    for (int l = 0; l < NumLevels; l++) begin
+      m[k][l] = 0;
+      if (!spread && left != 0) begin
+        m[k][l] = left < cap[l] ? left : cap[l];
+        left -= m[k][l];
+      end
+    end
+  while (left != 0) begin
+    int unsigned k = $urandom % NumSets;
+    int unsigned l = $urandom % NumLevels;
+    if (m[k][l] < cap[l]) begin
+      m[k][l]++;
+      left--;
+    end
+  end
+  for (int k = 0; k < NumSets; k++) begin
+    if (m[k][0] + m[k][1] + m[k][2] + m[k][3] + m[k][4] == 0) continue;
+    cfg.sets[k] = every_slot_set(0, 0, k < 2, k < 2 ? 0 : k - 2, 8'(40 + 2 * k), 8'd0,
+                                 levels(m[k][0], m[k][1], m[k][2], m[k][3], m[k][4]));
+  end
+  return cfg;
+endfunction
+
+task automatic lane_quiesce();
+  forever begin
+    @(posedge clk);
+    if (model.pending_plans() == 0 && quiet_cycles >= 32 && !u_lanes.results_queued() &&
+        !res_tvalid && u_lanes.now - u_lanes.last_result_at >= 32)
+      break;
+  end
+endtask
+
+function automatic int unsigned lane_gap();
+  int unsigned c0 = u_lanes.port_open[0];
+  int unsigned c1 = u_lanes.port_open[1];
+  return c0 > c1 ? c0 - c1 : c1 - c0;
+endfunction
+
+function automatic void lane_snapshot();
+  for (int l = 0; l < 2; l++) begin
+    lane_count[l] = u_lanes.port_open[l];
+    for (int b = 0; b < LaneBlocks; b++) lane_block_open[l][b] = u_lanes.port_open_in_block(l, b);
+  end
+endfunction
+
+// One lane through a cycle in which it takes no job
+function automatic lane_state_t lane_wait(lane_state_t state, int unsigned lane);
+  if (state.stall[lane] != 0) begin
+    state.stall[lane] = state.stall[lane] - 2'd1;
+    state.since[lane] = 2'd0;
+  end else if (state.since[lane] != 2'd3) begin
+    state.since[lane] = state.since[lane] + 2'd1;
+  end
+  return state;
+endfunction
+
+function automatic lane_state_t lane_give(lane_state_t state, int unsigned lane, bit fill,
+                                         bit late);
+  lane_state_t next;
+  next = lane_wait(state, 1 - lane);
+  next.given[lane] = state.given[lane] + 9'd1;
+  next.previous = 2'(lane + 1);
+  next.last = 1'(lane);
+  if (fill) begin
+    if (state.since[lane] == 2'd0) next.stall[lane] = late ? 2'd3 : 2'd2;
+    else if (state.since[lane] == 2'd1) next.stall[lane] = late ? 2'd2 : 2'd1;
+    else next.stall[lane] = 2'd1;
+    next.since[lane] = 2'd0;
+  end else if (state.since[lane] != 2'd3) begin
+    next.since[lane] = state.since[lane] + 2'd1;
+  end
+  return next;
+endfunction
+
+// Lane that the rule gives a job in this state, -1 when neither can take one
+function automatic int lane_pick(lane_state_t state);
+  int seen[2];
+  if (state.stall[0] != 0 && state.stall[1] != 0) return -1;
+  if (state.stall[1] != 0) return 0;
+  if (state.stall[0] != 0) return 1;
+  for (int l = 0; l < 2; l++)
+    seen[l] = int'(lane_count[l]) + int'(state.given[l]) - int'(state.previous == 2'(l + 1));
+  if (seen[0] != seen[1]) return seen[0] < seen[1] ? 0 : 1;
+  return state.last ? 0 : 1;
+endfunction
+
+// Whether some timing gives every recorded job, starting with the given lane used last. Relaxed,
+// a lane may also take jobs past its recorded ones, taken as not filling, and every split of the
+// plan's jobs that is reached goes to lane_split_seen.
+function automatic bit lane_search(bit start_last, bit relaxed);
+  lane_state_t frontier[$];
+  lane_state_t following[$];
+  bit visited[int unsigned];
+  lane_state_t start;
+  int unsigned total = lane_jobs[0] + lane_jobs[1];
+  bit reached = 1'b0;
+  start = '0;
+  start.last = start_last;
+  start.since[0] = 2'd3;
+  start.since[1] = 2'd3;
+  visited[{3'd0, start}] = 1'b1;
+  frontier.push_back(start);
+  lane_search_end = 2'b00;
+  lane_search_undecided = 1'b0;
+  lane_reach[0] = 0;
+  lane_reach[1] = 0;
+
+  while (frontier.size() != 0) begin
+    foreach (frontier[i]) begin
+      lane_state_t state;
+      lane_state_t next[3];
+      bit fill;
+      int unsigned options;
+      int unsigned given;
+      int pick;
+      state = frontier[i];
+      given = state.given[0] + state.given[1];
+      if (given > lane_reach[0] + lane_reach[1]) begin
+        lane_reach[0] = state.given[0];
+        lane_reach[1] = state.given[1];
+      end
+      if (relaxed && given == total) lane_split_seen[state.given[0]] = 1'b1;
+      if (!relaxed && state.given[0] == lane_jobs[0] && state.given[1] == lane_jobs[1]) begin
+        reached = 1'b1;
+        lane_search_end[state.last] = 1'b1;
+      end
+
+      // Idle, or a job to the lane picked
+      next[0] = lane_wait(lane_wait(state, 0), 1);
+      next[0].previous = 2'd0;
+      options = 1;
+      pick = lane_pick(state);
+      if (pick >= 0 && given < total && (relaxed || state.given[pick] < lane_jobs[pick])) begin
+        fill = state.given[pick] < lane_jobs[pick] && lane_fill[pick][state.given[pick]];
+        next[1] = lane_give(state, pick, fill, 1'b0);
+        options = 2;
+        if (fill && state.since[pick] < 2'd2) begin
+          next[2] = lane_give(state, pick, fill, 1'b1);
+          options = 3;
+        end
+      end
+      for (int o = 0; o < options; o++) begin
+        int unsigned key = {3'd0, next[o]};
+        if (!visited.exists(key)) begin
+          visited[key] = 1'b1;
+          following.push_back(next[o]);
+        end
+      end
+    end
+    frontier = following;
+    following.delete();
+    if (visited.size() > LaneSearchStates) begin
+      lane_search_undecided = 1'b1;
+      break;
+    end
+  end
+  lane_search_size = visited.size();
+  return reached && !lane_search_undecided;
+endfunction
+
+// Job positions in a lane's sequence that filled their block
+function automatic string lane_fill_text(int unsigned lane);
+  string text = "";
+  for (int j = 0; j < lane_jobs[lane]; j++)
+    if (lane_fill[lane][j]) text = {text, text == "" ? "" : " ", $sformatf("%0d", j)};
+  return text == "" ? "none" : text;
+endfunction
+
+// Nearest splits that the rule reaches, the fills past the recorded jobs left out
+function automatic string lane_near_splits();
+  int unsigned total = lane_jobs[0] + lane_jobs[1];
+  int unsigned found = 0;
+  string text = "";
+  lane_split_seen.delete();
+  void'(lane_search(1'b0, 1'b1));
+  void'(lane_search(1'b1, 1'b1));
+  for (int distance = 0; distance <= int'(total) && found < 4; distance++)
+    for (int side = -1; side <= 1; side += 2) begin
+      int x0 = int'(lane_jobs[0]) + side * distance;
+      if ((side == 1 && distance == 0) || x0 < 0 || x0 > int'(total)) continue;
+      if (!lane_split_seen.exists(x0) || found >= 4) continue;
+      text = {text, found == 0 ? "" : ", ", $sformatf("%0d/%0d", x0, int'(total) - x0)};
+      found++;
+    end
+  return found == 0 ? "none" : text;
+endfunction
+
+function automatic void check_lane_bounds(int unsigned n0, int unsigned n1, string text);
+  int unsigned c0 = lane_count[0];
+  int unsigned c1 = lane_count[1];
+  int unsigned gap = c0 > c1 ? c0 - c1 : c1 - c0;
+  int unsigned low = c0 <= c1 ? 0 : 1;
+  int signed apart = int'(c0 + n0) - int'(c1 + n1);
+  if (apart < 0) apart = -apart;
+  if (n0 + n1 <= gap) begin
+    lane_plans_within++;
+    check((low == 0 ? n0 : n1) == n0 + n1, $sformatf("%s, expected all on lane %0d", text, low));
+  end else begin
+    check(apart <= 1, $sformatf("%s, counts end %0d apart, expected at most 1", text, apart));
+  end
+endfunction
+
+// The plan's jobs as recorded at the ports, split by lane with the jobs that filled a block,
+// each lane staying in its block until the block is full. Returns whether a block filled.
+function automatic bit lane_take_jobs(input string what, output string flags[2],
+                                      output string text);
+  int unsigned jumps = 0;
+  string jump_text;
+  bit overflow = 1'b0;
+  bit fills = 1'b0;
+  lane_jobs[0] = 0;
+  lane_jobs[1] = 0;
+  flags[0] = "";
+  flags[1] = "";
+  foreach (u_lanes.job_port[j]) begin
+    int unsigned lane = u_lanes.job_port[j];
+    bit [15:0] id = u_lanes.job_id[j];
+    int unsigned block = id[12:6];
+    bit fill;
+    if (lane > 1 || lane_jobs[lane] >= 512) begin
+      overflow = 1'b1;
+      continue;
+    end
+    if (lane_block[lane] >= 0 && block != lane_block[lane]) begin
+      if (jumps == 0)
+        jump_text = $sformatf("job %0d of lane %0d in block %0d, its block %0d not full",
+                              lane_jobs[lane], lane, block, lane_block[lane]);
+      jumps++;
+    end
+    lane_block_open[lane][block]++;
+    fill = lane_block_open[lane][block] == 64;
+    lane_fill[lane][lane_jobs[lane]] = fill;
+    flags[lane] = {flags[lane], fill ? "1" : "0"};
+    lane_block[lane] = fill ? -1 : int'(block);
+    lane_jobs[lane]++;
+    fills |= fill;
+  end
+  u_lanes.job_port.delete();
+  u_lanes.job_id.delete();
+  text = $sformatf("%s: counts %0d and %0d, %0d jobs, %0d on lane 0 and %0d on lane 1", what,
+                   lane_count[0], lane_count[1], lane_jobs[0] + lane_jobs[1], lane_jobs[0],
+                   lane_jobs[1]);
+  check(!overflow, $sformatf("%s, more than 511 jobs on a lane", text));
+  check(jumps == 0, $sformatf("%s, %0d jobs left a block early, the first %s", text, jumps,
+                              jump_text));
+  return fills;
+endfunction
+
+// The plan's jobs against the rule from the snapshot of its start
+function automatic void check_lane_plan(string what);
+  string text;
+  string flags[2];
+  bit passed[2];
+  bit [1:0] ends[2];
+  bit [1:0] carried;
+  bit undecided = 1'b0;
+  bit fills;
+  int unsigned largest = 0;
+  int unsigned reach[2] = '{0, 0};
+
+  fills = lane_take_jobs(what, flags, text);
+  for (int last = 0; last < 2; last++) begin
+    passed[last] = lane_search(1'(last), 1'b0);
+    ends[last] = lane_search_end;
+    undecided |= lane_search_undecided;
+    if (lane_search_size > largest) largest = lane_search_size;
+    if (lane_reach[0] + lane_reach[1] > reach[0] + reach[1]) reach = lane_reach;
+  end
+  if (largest > lane_search_largest) lane_search_largest = largest;
+  lane_plans++;
+  if (fills) lane_plans_filling++;
+
+  check(!undecided, $sformatf("%s, search above %0d states", text, LaneSearchStates));
+  if (!passed[0] && !passed[1]) begin
+    string near = lane_near_splits();
+    check(1'b0, $sformatf({"%s, fills of lane 0 at %s and of lane 1 at %s: no timing gives ",
+                           "this split, the rule follows it to %0d/%0d at most, nearest splits %s"},
+                          text, lane_fill_text(0), lane_fill_text(1), reach[0], reach[1], near));
+    lane_last_start = 2'b11;
+  end else begin
+    carried = 2'b00;
+    for (int last = 0; last < 2; last++)
+      if (lane_last_start[last] && passed[last]) carried |= ends[last];
+    check(carried != 0, $sformatf("%s, passes only with lane %0d used last, but it was lane %0d",
+                                  text, passed[0] ? 0 : 1, passed[0] ? 1 : 0));
+    lane_last_start = carried != 0 ? carried : 2'b11;
+  end
+
+  if (!fills) check_lane_bounds(lane_jobs[0], lane_jobs[1], text);
+  note($sformatf("%s, fills %s and %s, %0d states", text, lane_fill_text(0), lane_fill_text(1),
+                 largest));
+endfunction
+
+// One checked plan, planned by the tick that carries the commit of its tables
+task automatic lane_plan(input int unsigned jobs, input bit spread, input string what);
+  int unsigned n0;
+  int unsigned n1;
+  longint unsigned results;
+  bit accepted;
+  lane_quiesce();
+  check(u_lanes.job_port.size() == 0,
+        $sformatf("%s: %0d jobs since the plan before", what, u_lanes.job_port.size()));
+  u_lanes.job_port.delete();
+  u_lanes.job_id.delete();
+  lane_snapshot();
+  results = u_lanes.results_sent;
+  fw_cfg[0] = lane_cell(jobs, spread);
+  fw_configure(0, fw_cfg[0], accepted);
+  check(accepted, $sformatf("%s: tables of %0d jobs taken", what, jobs));
+  lane_quiesce();
+  check(u_lanes.results_sent == results,
+        $sformatf("%s: no result during the plan", what));
+  n0 = u_lanes.port_open[0] - lane_count[0];
+  n1 = u_lanes.port_open[1] - lane_count[1];
+  check(n0 + n1 == jobs, $sformatf("%s: %0d jobs, expected %0d", what, n0 + n1, jobs));
+  check(u_lanes.job_port.size() == jobs,
+        $sformatf("%s: %0d jobs recorded, expected %0d", what, u_lanes.job_port.size(), jobs));
+  check_lane_plan(what);
+endtask
+
+task automatic lane_results_out();
+  while (u_lanes.results_queued() || res_tvalid) @(posedge clk);
+endtask
+
+// One result of lane x alone, then one of lane x and at once a run of LaneRun of lane y. A block
+// that charges the run to lane x believes lane x far below lane y, the other way round.
+task automatic lane_directed_release(input int unsigned x);
+  int unsigned y = 1 - x;
+  int unsigned queued;
+  int unsigned size;
+  bit as_meant;
+  u_lanes.recorded_at.delete();
+  u_lanes.recorded_lane.delete();
+  u_lanes.record_results = 1'b1;
+  queued = u_lanes.queue_lane_results(x, 1, 0);
+  queued += u_lanes.queue_lane_results(x, 1, 16);
+  queued += u_lanes.queue_lane_results(y, LaneRun, 0);
+  check(queued == LaneRun + 2, $sformatf("%0d results queued, expected %0d", queued,
+                                         LaneRun + 2));
+  lane_results_out();
+  u_lanes.record_results = 1'b0;
+
+  // The run must really be back to back
+  size = u_lanes.recorded_at.size();
+  as_meant = size == LaneRun + 2 && u_lanes.recorded_lane[0] == 1'(x) &&
+      u_lanes.recorded_lane[1] == 1'(x) && u_lanes.recorded_at[1] > u_lanes.recorded_at[0] + 1;
+  for (int i = 2; i < size && as_meant; i++)
+    as_meant = u_lanes.recorded_lane[i] == 1'(y) &&
+        u_lanes.recorded_at[i] == u_lanes.recorded_at[i - 1] + 1;
+  check(as_meant, $sformatf("one result of lane %0d and %0d of lane %0d accepted back to back",
+                            x, LaneRun, y));
+  note($sformatf("run of %0d results on lane %0d: counts %0d and %0d", LaneRun, y,
+                 u_lanes.port_open[0], u_lanes.port_open[1]));
+endtask
+
+// A random part of the unanswered jobs, in runs of one lane of 1 to 24 results, each joined to
+// the one before or after 1 to 12 idle cycles. Above 1,200 jobs all but 600 are answered, to
+// stay far from the ids of a lane.
+task automatic lane_random_release(output int unsigned switches);
+  int unsigned total = u_lanes.in_lane[0] + u_lanes.in_lane[1];
+  int unsigned target = urange(total / 4, total);
+  int unsigned released = 0;
+  if (total > 1200 && target < total - 600) target = total - 600;
+  u_lanes.recorded_at.delete();
+  u_lanes.recorded_lane.delete();
+  u_lanes.record_results = 1'b1;
+  while (released < target) begin
+    int unsigned lane = $urandom % 2;
+    int unsigned length = urange(1, 24);
+    int unsigned gap = chance(60) ? 0 : urange(1, 12);
+    int unsigned got;
+    if (length > target - released) length = target - released;
+    if (u_lanes.in_lane[lane] == 0) lane = 1 - lane;
+    got = u_lanes.queue_lane_results(lane, length, gap);
+    if (got == 0) break;
+    released += got;
+  end
+  lane_results_out();
+  u_lanes.record_results = 1'b0;
+
+  // Lane changes between results accepted in consecutive cycles
+  switches = 0;
+  for (int i = 1; i < u_lanes.recorded_at.size(); i++)
+    if (u_lanes.recorded_at[i] == u_lanes.recorded_at[i - 1] + 1 &&
+        u_lanes.recorded_lane[i] != u_lanes.recorded_lane[i - 1])
+      switches++;
+  note($sformatf("%0d of %0d results released, %0d lane changes back to back: counts %0d and %0d",
+                 released, total, switches, u_lanes.port_open[0], u_lanes.port_open[1]));
+endtask
+
+// A plan of LaneStallJobs with one lane held not ready from before the tick. Its count is brought
+// down to the other's first, so the rule fills its queue (one job held back for job_tlast and two
+// queued) with three jobs. The other lane must take the rest, its last one with job_tlast, within
+// LaneStallCycles of the tick, and the held lane is let go after that or once the wait runs out.
+// The plan's last job normally comes about 500 cycles after the tick.
+task automatic lane_stalled_plan(input int unsigned held);
+  int unsigned other = 1 - held;
+  string what = $sformatf("lane %0d held", held);
+  string flags[2];
+  string text;
+  longint unsigned results;
+  longint unsigned lasts;
+  longint unsigned tick_cycle;
+  longint unsigned waited;
+  int unsigned ticks;
+  int unsigned taken;
+  int unsigned held_taken = 0;
+  bit accepted;
+  bit configured = 1'b0;
+  bit ended;
+  lane_quiesce();
+  if (u_lanes.port_open[held] > u_lanes.port_open[other]) begin
+    void'(u_lanes.queue_lane_results(held, u_lanes.port_open[held] - u_lanes.port_open[other],
+                                     0));
+    lane_results_out();
+    lane_quiesce();
+  end
+  check(u_lanes.job_port.size() == 0,
+        $sformatf("%s: %0d jobs since the plan before", what, u_lanes.job_port.size()));
+  u_lanes.job_port.delete();
+  u_lanes.job_id.delete();
+  lane_snapshot();
+  results = u_lanes.results_sent;
+  lasts = u_lanes.last_jobs_seen[other];
+  ticks = u_timing.ticks_driven;
+  u_lanes.stall[held] = 1'b1;
+  fw_cfg[0] = lane_cell(LaneStallJobs, 1'b1);
+  fork
+    begin
+      fw_configure(0, fw_cfg[0], accepted);
+      configured = 1'b1;
+    end
+    begin
+      while (u_timing.ticks_driven == ticks && !configured) @(posedge clk);
+      tick_cycle = cycle;
+      while (u_lanes.last_jobs_seen[other] == lasts && cycle - tick_cycle < LaneStallCycles)
+        @(posedge clk);
+      waited = cycle - tick_cycle;
+    end
+  join
+  check(accepted, $sformatf("%s: tables of %0d jobs taken", what, LaneStallJobs));
+
+  // Jobs at the ports while held
+  ended = u_lanes.last_jobs_seen[other] != lasts;
+  taken = u_lanes.job_port.size();
+  foreach (u_lanes.job_port[j]) held_taken += u_lanes.job_port[j] == held;
+  check(held_taken == 0, $sformatf("%s: %0d jobs accepted on it", what, held_taken));
+  check(ended && taken + 3 >= LaneStallJobs,
+        $sformatf({"%s: lane %0d took %0d of %0d jobs in %0d cycles after the tick, %s, ",
+                   "expected at least %0d and the last with job_tlast"}, what, other, taken,
+                  LaneStallJobs, waited, ended ? "the last with job_tlast" : "none with job_tlast",
+                  LaneStallJobs - 3));
+
+  // Released, the held lane's queue drains and nothing more goes to the other lane
+  u_lanes.stall[held] = 1'b0;
+  lane_quiesce();
+  check(u_lanes.results_sent == results,
+        $sformatf("%s: no result during the plan", what));
+  check(u_lanes.job_port.size() == LaneStallJobs,
+        $sformatf("%s: %0d jobs recorded, expected %0d", what, u_lanes.job_port.size(),
+                  LaneStallJobs));
+  void'(lane_take_jobs(what, flags, text));
+  check(lane_jobs[other] == taken && lane_jobs[held] == 3,
+        $sformatf("%s, %0d on lane %0d while held, expected 3 on lane %0d and the rest there",
+                  text, taken, other, held));
+  lane_last_start = 2'(1 << other);
+  note($sformatf("%s, the last on lane %0d %0d cycles after the tick", text, other, waited));
+endtask
+
+// One candidate with two DCI sizes, so two jobs
+function automatic cell_cfg_t lane_pair_cell();
+  cell_cfg_t cfg = empty_cell(1);
+  cfg.sets[0] = every_slot_set(0, 0, 1'b1, 0, 8'd40, 8'd42, levels(1, 0, 0, 0, 0));
+  return cfg;
+endfunction
+
+// Equal counts, one job (to lane U), one result of lane U, the pair and one more job, which must
+// go to the lane other than U.
+//
+// With the counts equal and U used last, a pair given in one cycle goes one to each lane and, as
+// on any tie, leaves U used last. Given in two cycles, the first goes to the other lane and the
+// second to U, by the tie or by the lower count, so U is used last again.
+task automatic lane_pair_round(input int unsigned round, output int unsigned used);
+  string what = $sformatf("pair %0d", round);
+  string flags[2];
+  string text;
+  int unsigned counts_at_start[2];
+  int unsigned gap;
+  longint unsigned results;
+  bit accepted;
+
+  // Equal counts
+  lane_quiesce();
+  gap = lane_gap();
+  if (gap == 1) begin
+    lane_plan(1, 1'b0, {what, ", counts one apart"});
+  end else if (gap > 1) begin
+    void'(u_lanes.queue_lane_results(u_lanes.port_open[0] > u_lanes.port_open[1] ? 0 : 1, gap,
+                                     0));
+    lane_results_out();
+  end
+  check(lane_gap() == 0, $sformatf("%s: counts %0d and %0d, expected equal", what,
+                                   u_lanes.port_open[0], u_lanes.port_open[1]));
+
+  // One job, then its lane's count back down
+  counts_at_start = u_lanes.port_open;
+  lane_plan(1, 1'b0, {what, ", one job"});
+  used = u_lanes.port_open[1] != counts_at_start[1] ? 1 : 0;
+  check(u_lanes.queue_lane_results(used, 1, 0) == 1, $sformatf("%s: one result of lane %0d",
+                                                               what, used));
+  lane_results_out();
+
+  // The pair
+  lane_quiesce();
+  check(u_lanes.job_port.size() == 0,
+        $sformatf("%s: %0d jobs since the plan before", what, u_lanes.job_port.size()));
+  u_lanes.job_port.delete();
+  u_lanes.job_id.delete();
+  lane_snapshot();
+  results = u_lanes.results_sent;
+  fw_cfg[0] = lane_pair_cell();
+  fw_configure(0, fw_cfg[0], accepted);
+  check(accepted, $sformatf("%s: tables of two jobs taken", what));
+  lane_quiesce();
+  check(u_lanes.results_sent == results,
+        $sformatf("%s: no result during the plan", what));
+  void'(lane_take_jobs({what, ", two jobs"}, flags, text));
+  check(lane_jobs[0] == 1 && lane_jobs[1] == 1, $sformatf("%s, expected one on each lane", text));
+  lane_last_start = 2'(1 << used);
+
+  // One job, to the lane not used last
+  counts_at_start = u_lanes.port_open;
+  lane_plan(1, 1'b0, {what, ", one job after the pair"});
+  check(u_lanes.port_open[1 - used] == counts_at_start[1 - used] + 1,
+        $sformatf("%s: the job after the pair went to lane %0d, expected lane %0d", what, used,
+                  1 - used));
+endtask
+
+task automatic test_lane_choice();
+  int unsigned used[2];
+  int unsigned gap;
+  int unsigned switches;
+  int unsigned all_switches = 0;
+  if (Lanes < 2) begin
+    note("one lane in this build");
+    fw_start(0);
+    return;
+  end
+  // The commit's own tick plans a job, so that the model sees the swap before the next writes
+  traffic_clean();
+  u_lanes.capacity = IdsPerLane;
+  fw_cfg[0] = lane_cell(1, 1'b0);
+  fw_start(3);
+  fw_follow_cell(0, $urandom);
+  fw_set_active(8'h01);
+  if (u_lanes.jobs_seen[0] + u_lanes.jobs_seen[1] != 0) lane_last_start = 2'b11;
+  lane_snapshot();
+  u_lanes.record_jobs = 1'b1;
+  fw_configure_cells(8'h01);
+  wait_drained(32);
+  check(u_lanes.job_port.size() == 1,
+        $sformatf("first plan after reset: %0d jobs recorded, expected 1",
+                  u_lanes.job_port.size()));
+  check_lane_plan("first plan after reset");
+  u_lanes.auto_results = 1'b0;
+
+  // Directed rounds, the run on lane 1 and then on lane 0
+  lane_plan(300, 1'b0, "from empty lanes");
+  for (int x = 0; x < 2; x++) begin
+    lane_directed_release(x);
+    gap = lane_gap();
+    check(gap >= LaneRun - 4, $sformatf("counts %0d apart after the run", gap));
+    lane_plan(gap < 1 ? 1 : gap > LaneMaxJobs ? LaneMaxJobs : gap, 1'b0,
+              $sformatf("run on lane %0d, the difference", 1 - x));
+    lane_plan(61, 1'b1, $sformatf("run on lane %0d, 61 jobs", 1 - x));
+  end
+
+  // Random rounds
+  for (int r = 0; r < LaneRounds; r++) begin
+    lane_plan(urange(1, LaneMaxJobs), 1'b1, $sformatf("round %0d, build-up", r));
+    lane_random_release(switches);
+    all_switches += switches;
+    gap = lane_gap();
+    if (gap >= 1 && chance(50))
+      lane_plan(urange(1, gap < LaneMaxJobs ? gap : LaneMaxJobs), 1'b1,
+                $sformatf("round %0d, within the difference", r));
+    else lane_plan(urange(1, LaneMaxJobs), 1'b1, $sformatf("round %0d", r));
+  end
+
+  check(all_switches != 0, "no lane change between results accepted back to back");
+
+  // A lane held not ready, then the lane used last after a pair, twice
+  for (int held = 0; held < 2; held++) lane_stalled_plan(held);
+  for (int round = 0; round < 2; round++) lane_pair_round(round, used[round]);
+  check(used[0] != used[1], $sformatf("lane %0d used last going into both pairs", used[0]));
+  note($sformatf({"%0d plans checked, %0d with a block filled, %0d within the difference, ",
+                  "%0d lane changes back to back, largest search %0d states"}, lane_plans,
+                 lane_plans_filling, lane_plans_within, all_switches, lane_search_largest));
+endtask

@@ -417,10 +417,17 @@ completion, reports them and frees their contexts.
   and frees. Each lane holds back one job until it knows whether it is the plan's last on that lane.
   The two lowest variants of the issue-stage entry are picked into flops whenever its variant mask
   is written, and the lane grants mask them off instead of counting the variants.
-* Ids: per lane ``Cfg.IdsPerLane`` ids tracked by an outstanding bitmap in ``cal_ram_1r1w``. A job
-  never takes an outstanding id. The feedback unit checks a result's id with ``ret_valid``. The answer
-  ``ret_rsp_valid`` with ``ret_rsp_outstanding`` comes exactly ``IdCheckLatency`` (2) cycles later,
-  and an outstanding id is freed by the same check.
+* Ids: per lane ``Cfg.IdsPerLane`` ids tracked by an outstanding bitmap of 64-bit words in
+  ``cal_ram_1r1w``. A job never takes an outstanding id. The feedback unit checks a result's id with
+  ``ret_valid``. The answer ``ret_rsp_valid`` with ``ret_rsp_outstanding`` comes exactly
+  ``IdCheckLatency`` (2) cycles later, and an outstanding id is freed by the same check.
+* The allocator hands out the lowest free id of a current word kept in flops until the word is
+  full, and then swaps in the next word, already prefetched into flops, and writes the old one
+  back. From the cycle after the word fills up to and including the swap the lane has no id and
+  takes no job, so a job of those cycles can only go to the other lane. The swap waits for the
+  prefetch and for a cycle in which no id check writes the RAM, because the write-back needs the
+  write port. If a result frees an id of the full word while the swap still waits for the
+  prefetch, the lane takes ids from that word again.
 * At a plan-end entry it releases the held jobs with ``tlast`` and sends the empty CE end beat if
   the plan sent any CE request. The plan then waits among at most four closed plans. Streams keep
   plan order, so the n-th unmatched last beat of a stream belongs to the n-th closed plan that uses
@@ -428,8 +435,14 @@ completion, reports them and frees their contexts.
   stamped with ``now`` a cycle after the handshake and reported once in ``emit_event`` (plan
   sequence number modulo 8, cell, arrival and finish stamps). The oldest plan leaves, and pulses
   ``ctx_free_valid``, once it has reported, so contexts are still freed in order.
-* The prefetch of the next free id word picks, in a first stage, the lowest free word of each group
-  of 16 words, and in a second the lowest group.
+* The prefetch picks the lowest word with a free id above the current word, or the lowest of all
+  when there is none above, leaving out the current word, the prefetched one and the one being
+  fetched. A first stage finds the lowest free word of each group of 16 words and a second the
+  lowest group. The fetch reads the RAM only in a cycle without an id-check read. The next word is
+  then ready in the third cycle after a swap, or in the fourth when the pick must run afresh (at
+  the first swap after reset, or when the previous pick found no free word), unless id checks of
+  the lane's results hold the read back. For example, a lane that takes all 64 ids of a word with
+  none of its results arriving is without an id for exactly one cycle, the cycle of the swap.
 
 Feedback unit
 ~~~~~~~~~~~~~

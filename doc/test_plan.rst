@@ -302,6 +302,22 @@ throughput tests.
    * - ``reset_full``
      - A reset with every set-up stage full, and an access in the first cycle after it
 
+Lane choice
+-----------
+
+``lane_choice`` checks how the emitter splits each plan's jobs over the two lanes against the rule
+of the interface specification ("Decode jobs"), in 26 plans a line. Every checked plan starts with
+the block quiet and all results held, so that a lane's count is its ids outstanding at the ports,
+and the testbench records each lane's jobs in port order and marks the jobs that filled their block
+of 64 ids. The ports do not show the cycle in which each job was given, so the test replays the rule
+breadth first over every emitter timing, with the lane used last carried from plan to plan (lane 1
+after reset), and a plan passes when some timing gives each lane exactly its recorded jobs. A plan
+in which no block fills must also meet two bounds: with N jobs and the counts G apart at its start,
+N <= G sends every job to the lower lane, and otherwise the counts end at most one apart. Between
+plans, two directed rounds release one result of a lane and then a back-to-back run of 120 results
+of the other, and ten random rounds release random parts of the held results in runs of random lane
+and length, back to back or apart. The reduced build has one lane and does not run the test.
+
 Counting them
 -------------
 

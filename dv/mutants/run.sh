@@ -47,6 +47,7 @@ cpu_seconds() {
 # The test stops at the first failure that a testbench reports, because each of these lines counts
 # as a failed check and the test cannot pass after it. The rest of such a run only costs time.
 failure_reports='CHECK FAILED: |\] FAILED: |\] SCOREBOARD: |\[cal_ref\] mismatch: '
+unknown_test='no test named |unknown test '
 
 run_watched() {
   local copy=$1 pid
@@ -79,7 +80,10 @@ run_mutant() {
   { time run_watched "$copy"; } 2> "$copy/cpu.txt"
   local cpu
   cpu=$(cpu_seconds "$copy/cpu.txt")
-  if [ -f "$copy/stopped" ]; then
+  if grep -qE "$unknown_test" "$copy/run/"*_*.log 2>/dev/null; then
+    # The bench does not know the row's test, so nothing was checked
+    echo "NORUN $id $unit $file:$line $cpu"
+  elif [ -f "$copy/stopped" ]; then
     echo "KILLED $id $unit $file:$line $cpu"
   elif grep -q '^PASS' "$copy/run/summary.txt" 2>/dev/null; then
     echo "SURVIVED $id $unit $file:$line $cpu"

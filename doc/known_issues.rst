@@ -27,14 +27,14 @@ Features and rules
    * - A lane has no id for at least one cycle whenever its id allocator moves to a new block of 64,
        and a job of such a cycle goes to the other lane whatever the counts.
      - The allocator takes ids from its current word until the word is full and only then swaps in
-       the prefetched word (architecture, "Emitter"). The gap is one cycle. It can be longer only
-       when the block filled within two cycles of the lane's previous move (up to three cycles),
-       while id checks of the lane's results hold back the prefetch or the swap, or when the lane
-       has no free id left. A lane that finds its blocks empty moves once in 64 of its jobs, so with
-       the lanes level at most about one job in 64 goes against the counts. Before the interface
-       specification ("Decode jobs") stated this, ``lane_choice`` failed, because a job went to the
-       lane with the higher count whenever the lower lane's allocator moved. The RTL was not
-       changed. Waiting for the lower lane instead would give neither lane a job in that cycle.
+       the prefetched word (architecture, "Emitter"). The gap is one cycle. It is two cycles when
+       the block filled in the first cycle after the lane's previous move, up to three at the first
+       move after reset or when the lane had no other free block, and longer while id checks of the
+       lane's results hold back the prefetch or the swap, or when the lane has no free id left. A
+       lane that finds its blocks empty moves once in 64 of its jobs, so with the lanes level at
+       most about one job in 64 goes against the counts. The interface specification ("Decode
+       jobs") states the rule with these cycles. Waiting for the lower lane instead would give
+       neither lane a job in that cycle.
 
 Performance and implementation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -232,23 +232,18 @@ Verification
      - The ports do not show the cycle in which each job was given, and any cycle may be idle, so
        the test replays the rule over every timing. An emitter that holds a job during a lane's move
        instead of sending it to the other lane, or that counts jobs without the one-cycle lag, still
-       passes whenever its split is one that some timing gives. From a plan's start the replay
-       reaches one to three different splits (the 52 plans of both ``lane_choice`` lines of
-       ``make test-top``, replayed from their ``LANECASE`` lines).
-   * - ``lane_choice`` never has a block fill soon after the lane's previous move, and there the
-       interface specification and the test's replay disagree with the RTL.
+       passes whenever its split is one that some timing gives.
+   * - ``lane_choice`` never has a block fill soon after the lane's previous move.
      - The gaps of two and three cycles need a block with one or two free ids to come next, and
-       the test cannot choose which block comes next. In the same 52 plans a lane's fills are at
-       least 64 of its jobs apart. The specification ("Decode jobs") and the replay put a move
-       no earlier than the fourth cycle after the lane's previous move, but the allocator can make
-       it in the third (architecture, "Emitter"), so the replay's longer gaps can be one cycle too
-       long. This was read from the RTL and seen in a simulation of the id pool alone, which is not
-       among the tests.
+       the test cannot choose which block comes next. In both lines of ``make test-top`` a lane's
+       fills within a plan are 64 or more of its jobs apart. Where such a fill happens, the replay also accepts a move in
+       the fourth cycle after the previous one as well as in the third, because the ports do not
+       show whether the lane had another free block.
    * - ``lane_choice`` leaves parts of the lane choice unexercised.
-     - The lanes are always ready, so a full lane queue never decides. Each candidate is one job,
-       so two jobs are never chosen in one cycle. Results are held while a plan is checked, so no
-       id check delays a move, and the counts are read only at quiet points, so the six-cycle lag
-       of results is not checked.
+     - The replay assumes lanes with room and one job a cycle. The plans with a lane held not ready
+       and the plans with a pair of jobs are checked only by their own directed checks, once for
+       each lane. Results are held while a plan is checked, so no id check delays a move, and the
+       counts are read only at quiet points, so the six-cycle lag of results is not checked.
    * - The decode-lane model holds results until the cell ticks again.
      - A test that stops ticking a cell while results are held waits for the cycle watchdog.
    * - Random rounds in which firmware held a cell for a commit are not counted as slots.

@@ -306,7 +306,7 @@ Lane choice
 -----------
 
 ``lane_choice`` checks how the emitter splits each plan's jobs over the two lanes against the rule
-of the interface specification ("Decode jobs"), in 26 plans a line. Every checked plan starts with
+of the interface specification ("Decode jobs"), in 31 replayed plans a line. Every checked plan starts with
 the block quiet and all results held, so that a lane's count is its ids outstanding at the ports,
 and the testbench records each lane's jobs in port order and marks the jobs that filled their block
 of 64 ids. The ports do not show the cycle in which each job was given, so the test replays the rule
@@ -316,7 +316,14 @@ in which no block fills must also meet two bounds: with N jobs and the counts G 
 N <= G sends every job to the lower lane, and otherwise the counts end at most one apart. Between
 plans, two directed rounds release one result of a lane and then a back-to-back run of 120 results
 of the other, and ten random rounds release random parts of the held results in runs of random lane
-and length, back to back or apart. The reduced build has one lane and does not run the test.
+and length, back to back or apart.
+
+Two directed rounds follow without the replay. First, one lane is held not ready through a plan of
+40 jobs, once for each lane. The held lane must take exactly the three jobs its queue holds, and the
+other lane must take the rest, the last with ``job_tlast``, within 1,000 cycles of the tick. Then a
+candidate with two DCI sizes gives a pair of jobs at equal counts, twice, with each lane used last
+once. The pair must go one to each lane, and the single job after it to the lane that was not used
+last before the pair. The reduced build has one lane and does not run the test.
 
 Counting them
 -------------

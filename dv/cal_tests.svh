@@ -3589,6 +3589,16 @@ function automatic void check_lane_plan(string what);
                  largest));
 endfunction
 
+// Counts and blocks at a quiet plan start, and the results seen so far
+function automatic longint unsigned lane_plan_open(string what);
+  check(u_lanes.job_port.size() == 0,
+        $sformatf("%s: %0d jobs since the plan before", what, u_lanes.job_port.size()));
+  u_lanes.job_port.delete();
+  u_lanes.job_id.delete();
+  lane_snapshot();
+  return u_lanes.results_sent;
+endfunction
+
 // One checked plan, planned by the tick that carries the commit of its tables
 task automatic lane_plan(input int unsigned jobs, input bit spread, input string what);
   int unsigned n0;
@@ -3596,12 +3606,7 @@ task automatic lane_plan(input int unsigned jobs, input bit spread, input string
   longint unsigned results;
   bit accepted;
   lane_quiesce();
-  check(u_lanes.job_port.size() == 0,
-        $sformatf("%s: %0d jobs since the plan before", what, u_lanes.job_port.size()));
-  u_lanes.job_port.delete();
-  u_lanes.job_id.delete();
-  lane_snapshot();
-  results = u_lanes.results_sent;
+  results = lane_plan_open(what);
   fw_cfg[0] = lane_cell(jobs, spread);
   fw_configure(0, fw_cfg[0], accepted);
   check(accepted, $sformatf("%s: tables of %0d jobs taken", what, jobs));
@@ -3713,12 +3718,7 @@ task automatic lane_stalled_plan(input int unsigned held);
     lane_results_out();
     lane_quiesce();
   end
-  check(u_lanes.job_port.size() == 0,
-        $sformatf("%s: %0d jobs since the plan before", what, u_lanes.job_port.size()));
-  u_lanes.job_port.delete();
-  u_lanes.job_id.delete();
-  lane_snapshot();
-  results = u_lanes.results_sent;
+  results = lane_plan_open(what);
   lasts = u_lanes.last_jobs_seen[other];
   ticks = u_timing.ticks_driven;
   u_lanes.stall[held] = 1'b1;
@@ -3810,12 +3810,7 @@ task automatic lane_pair_round(input int unsigned round, output int unsigned use
 
   // The pair
   lane_quiesce();
-  check(u_lanes.job_port.size() == 0,
-        $sformatf("%s: %0d jobs since the plan before", what, u_lanes.job_port.size()));
-  u_lanes.job_port.delete();
-  u_lanes.job_id.delete();
-  lane_snapshot();
-  results = u_lanes.results_sent;
+  results = lane_plan_open(what);
   fw_cfg[0] = lane_pair_cell();
   fw_configure(0, fw_cfg[0], accepted);
   check(accepted, $sformatf("%s: tables of two jobs taken", what));

@@ -93,7 +93,6 @@ module cal_decode_lanes #(
   // Ids outstanding at the ports per lane, which is the lane's count once the block is quiet
   bit port_ids[bit [15:0]];
   int unsigned port_open[Lanes];
-  longint unsigned port_freed[Lanes];
 
   // Accepted results
   longint unsigned last_result_at;
@@ -117,7 +116,6 @@ module cal_decode_lanes #(
       busy_percent[l] = 0;
       in_lane[l] = 0;
       port_open[l] = 0;
-      port_freed[l] = 0;
       stall[l] = 1'b0;
       hold_next[l] = 1'b0;
       jobs_seen[l] = 0;
@@ -283,7 +281,6 @@ module cal_decode_lanes #(
         if (result_id[15:14] == 2'(current_epoch) && port_ids.exists(result_id)) begin
           port_ids.delete(result_id);
           port_open[result_id[13]]--;
-          port_freed[result_id[13]]++;
         end
       end
       for (int l = 0; l < Lanes; l++) begin

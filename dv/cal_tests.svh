@@ -3782,7 +3782,7 @@ task automatic lane_pair_round(input int unsigned round, output int unsigned use
   string what = $sformatf("pair %0d", round);
   string flags[2];
   string text;
-  int unsigned counts_at_start[2];
+  int unsigned counts_at_start[Lanes];
   int unsigned gap;
   longint unsigned results;
   bit accepted;

@@ -171,7 +171,7 @@ reduced build is one tick of its one cell.
 | Worst setup slack at the slow corner, 425 MHz, flagship and reduced, with ideal clocks | +123 ps and +269 ps, and +48 ps and +99 ps by the layout estimate (commit c8cd2f6) | 0 or more | `make synth` |
 | Worst path from one unit into another, which no unit layout times | +629 ps and +643 ps (commit c8cd2f6) | 0 or more | `make synth` (`crossing.txt`) |
 | Flagship size | 147,667 cells, 35,486 flops, 29 RAM macros, 23,141 um² of cells (commit c8cd2f6) | | `make synth` |
-| Mutants | 42 of 43 killed, 1 waived as equivalent with a reason | at most 2 waived | `make mutants` |
+| Mutants | 43 of 44 killed, 1 waived as equivalent with a reason | at most 2 waived | `make mutants` |
 | RTL line and branch coverage over the test lists, after listed exclusions, and the test plan's cover points | 99.7% of lines, 99.3% of branches, every one of the 24 RTL cover points and of the port covergroup bins hit | 90% | `make coverage` |
 | Admission and rollback in the budget engine with the tracker, two carriers at 16 CCEs per occasion | every bounded proof passes (depths 30 to 44 from reset), and the same properties hold in random simulation | | `make formal` |
 | Layout of each unit of both builds | 14 of 14 unit layouts pass: every net routed, no router violation, positive setup and hold slack at the slow and fast corners, and every routed unit proved equal to its RTL (the configuration store laid out on the sources of commit 8e874c1 and the emitter on those of e09a7e1, and the other five units on those of 6e3a04f and 1657b55, the RTL of every unit being the same as this commit's) | | `make pnr` |

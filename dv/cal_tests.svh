@@ -3500,16 +3500,13 @@ endfunction
 
 // The plan's jobs as recorded at the ports, split by lane with the jobs that filled a block,
 // each lane staying in its block until the block is full. Returns whether a block filled.
-function automatic bit lane_take_jobs(input string what, output string flags[2],
-                                      output string text);
+function automatic bit lane_take_jobs(input string what, output string text);
   int unsigned jumps = 0;
   string jump_text;
   bit overflow = 1'b0;
   bit fills = 1'b0;
   lane_jobs[0] = 0;
   lane_jobs[1] = 0;
-  flags[0] = "";
-  flags[1] = "";
   foreach (u_lanes.job_port[j]) begin
     int unsigned lane = u_lanes.job_port[j];
     bit [15:0] id = u_lanes.job_id[j];
@@ -3528,7 +3525,6 @@ function automatic bit lane_take_jobs(input string what, output string flags[2],
     lane_block_open[lane][block]++;
     fill = lane_block_open[lane][block] == 64;
     lane_fill[lane][lane_jobs[lane]] = fill;
-    flags[lane] = {flags[lane], fill ? "1" : "0"};
     lane_block[lane] = fill ? -1 : int'(block);
     lane_jobs[lane]++;
     fills |= fill;
@@ -3547,7 +3543,6 @@ endfunction
 // The plan's jobs against the rule from the snapshot of its start
 function automatic void check_lane_plan(string what);
   string text;
-  string flags[2];
   bit passed[2];
   bit [1:0] ends[2];
   bit [1:0] carried;
@@ -3556,7 +3551,7 @@ function automatic void check_lane_plan(string what);
   int unsigned largest = 0;
   int unsigned reach[2] = '{0, 0};
 
-  fills = lane_take_jobs(what, flags, text);
+  fills = lane_take_jobs(what, text);
   for (int last = 0; last < 2; last++) begin
     passed[last] = lane_search(1'(last), 1'b0);
     ends[last] = lane_search_end;
@@ -3699,7 +3694,6 @@ endtask
 task automatic lane_stalled_plan(input int unsigned held);
   int unsigned other = 1 - held;
   string what = $sformatf("lane %0d held", held);
-  string flags[2];
   string text;
   longint unsigned results;
   longint unsigned lasts;
@@ -3757,7 +3751,7 @@ task automatic lane_stalled_plan(input int unsigned held);
   check(u_lanes.job_port.size() == LaneStallJobs,
         $sformatf("%s: %0d jobs recorded, expected %0d", what, u_lanes.job_port.size(),
                   LaneStallJobs));
-  void'(lane_take_jobs(what, flags, text));
+  void'(lane_take_jobs(what, text));
   check(lane_jobs[other] == taken && lane_jobs[held] == 3,
         $sformatf("%s, %0d on lane %0d while held, expected 3 on lane %0d and the rest there",
                   text, taken, other, held));
@@ -3780,7 +3774,6 @@ endfunction
 // second to U, by the tie or by the lower count, so U is used last again.
 task automatic lane_pair_round(input int unsigned round, output int unsigned used);
   string what = $sformatf("pair %0d", round);
-  string flags[2];
   string text;
   int unsigned counts_at_start[Lanes];
   int unsigned gap;
@@ -3817,7 +3810,7 @@ task automatic lane_pair_round(input int unsigned round, output int unsigned use
   lane_quiesce();
   check(u_lanes.results_sent == results,
         $sformatf("%s: no result during the plan", what));
-  void'(lane_take_jobs({what, ", two jobs"}, flags, text));
+  void'(lane_take_jobs({what, ", two jobs"}, text));
   check(lane_jobs[0] == 1 && lane_jobs[1] == 1, $sformatf("%s, expected one on each lane", text));
   lane_last_start = 2'(1 << used);
 

@@ -453,17 +453,6 @@ module cal_decode_lanes #(
     return picked.size();
   endfunction
 
-  // Indices of a block of 64 outstanding at the ports, in any epoch
-  function automatic int unsigned port_open_in_block(int unsigned lane, int unsigned block);
-    int unsigned count = 0;
-    for (int i = 0; i < 64; i++) begin
-      bit open = 1'b0;
-      for (int e = 0; e < 4; e++) open |= port_ids.exists({2'(e), 1'(lane), 13'(block * 64 + i)});
-      count += open;
-    end
-    return count;
-  endfunction
-
   function automatic bit results_queued();
     return queued_results.size() != 0 || presenting;
   endfunction

@@ -3334,10 +3334,17 @@ function automatic int unsigned lane_gap();
   return c0 > c1 ? c0 - c1 : c1 - c0;
 endfunction
 
+// Ids outstanding at the ports per lane and block of 64, an index counted once over all epochs
 function automatic void lane_snapshot();
+  bit counted[bit [13:0]];
   for (int l = 0; l < 2; l++) begin
     lane_count[l] = u_lanes.port_open[l];
-    for (int b = 0; b < LaneBlocks; b++) lane_block_open[l][b] = u_lanes.port_open_in_block(l, b);
+    for (int b = 0; b < LaneBlocks; b++) lane_block_open[l][b] = 0;
+  end
+  foreach (u_lanes.port_ids[id]) begin
+    if (counted.exists(id[13:0])) continue;
+    counted[id[13:0]] = 1'b1;
+    lane_block_open[id[13]][id[12:6]]++;
   end
 endfunction
 

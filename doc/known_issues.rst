@@ -434,7 +434,7 @@ Both blocks
      - Reason
    * - The processor time of ``.ci/run`` varies by about a factor of two between runs of nearly the
        same sources on machines of the same kind.
-     - The passing run of these sources took 93 processor minutes (13 min 20 s of wall time on
+     - The passing run of these sources took 94 processor minutes (13 min 7 s of wall time on
        eight cores), the one before it 86 minutes (12 min 31 s) with two tests fewer, and an
        earlier one 186 minutes (25 min 42 s), with the same tool versions and a few tests fewer.
        The cause was not found. At the higher figure a run is above the 180

@@ -163,6 +163,11 @@ foreach unit [lsort $units] {
       set ends [concat $ends [get_cells "$prefix$other.*"]]
     }
   }
+  # A unit built alone may hold a single instance with flops, which has no other to reach
+  if {[llength $ends] == 0} {
+    puts $channel [format "%-16s %10s" $unit none]
+    continue
+  }
   report_checks -from [get_cells "$prefix$unit.*"] -to $ends -path_count 1 -format end \
     > $out/crossing_path.txt
   set report_channel [open $out/crossing_path.txt r]

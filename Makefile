@@ -162,15 +162,15 @@ synth:
 	done; \
 	exit $$status
 
-# Layout of every unit of both planner builds and of the polar decoder at both corners, equivalence
+# Layout of each top whole, the polar decoder and both planner builds, at both corners, equivalence
 # of each routed netlist to its RTL, and the gate-level tests of each synthesized top. Runs outside
 # CI. pnr/README.rst has more.
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_JOBS ?= 3
 PNR_BUILDS ?= polar_decoder $(BUILDS)
-PNR_UNITS := cal_cfg_store cal_calendar cal_hash cal_tracker cal_budget cal_emitter cal_feedback
-PNR_POLAR_UNITS := cal_polar_core cal_polar_search cal_polar_rate cal_polar_intake cal_polar_output \
-  cal_polar_regs
+# Units to lay out alone in place of their whole top, such as cal_tracker or cal_polar_core
+PNR_UNITS ?=
+PNR_POLAR_UNITS ?=
 # Synthesis parameters of a decoder unit in place of its defaults, as unit=Name=Value
 PNR_PARAMETERS ?=
 PNR_GATE ?= 1

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Synthesis, layout and routed-netlist equivalence of every unit of every build, and the gate-level
-# tests of each whole build. Called by make pnr, which sets the commands and the lists below.
+# Synthesis, layout and routed-netlist equivalence of each whole top, or of the units named, and the
+# gate-level tests of each top. Called by make pnr, which sets the commands and the lists below.
 set -u
 # A step's result is the status of its command, not of the tee that logs it
 set -o pipefail
@@ -76,10 +76,14 @@ gate_tests() {
   echo "gate $build: $(elapsed "$start") s" | tee -a "$summary"
 }
 
-# Synthesis parameters of a unit: the build's configuration for the planner, and for the decoder
-# the shipped defaults or an override from PNR_PARAMETERS (unit=Name=Value)
+# Synthesis parameters of a unit laid out alone: the build's configuration for the planner, and for
+# the decoder the shipped defaults or an override from PNR_PARAMETERS (unit=Name=Value). A whole
+# top takes none.
 unit_parameters() {
   local build=$1 unit=$2 entry
+  if [ "$unit" = "cal_$build" ]; then
+    return
+  fi
   if [ "$build" != polar_decoder ]; then
     echo "Cfg=cal_pkg::Cfg${build^}"
     return
@@ -94,9 +98,8 @@ unit_parameters() {
 for build in $BUILDS; do
   units=$PNR_UNITS
   [ "$build" = polar_decoder ] && units=$PNR_POLAR_UNITS
+  units=${units:-cal_$build}
 
-  # Units first, so the longest layouts start at once, then the whole build and its gate-level
-  # tests
   for unit in $units; do
     dir=$out/$build/$unit
     mkdir -p "$dir"
@@ -149,20 +152,23 @@ for build in $BUILDS; do
     fi
   done
 
-  # Whole build: synthesis and the gate-level tests
+  # Gate-level tests on the netlist of the whole top, synthesized here when only units were laid out
   if [ "$PNR_GATE" = 0 ]; then
-    echo "NOT RUN synth and gate $build (PNR_GATE=0)" | tee -a "$summary"
+    echo "NOT RUN gate $build (PNR_GATE=0)" | tee -a "$summary"
     continue
   fi
-  dir=$out/$build/synth
-  start=$(date +%s)
-  if synthesize "cal_$build" "$build" "$dir"; then
+  dir=$out/$build/cal_$build/synth
+  if [ ! -f "$dir/cal_$build.v" ]; then
+    dir=$out/$build/synth
+    start=$(date +%s)
+    if ! synthesize "cal_$build" "$build" "$dir"; then
+      echo "FAIL synth $build, see $dir" | tee -a "$summary"
+      status=1
+      continue
+    fi
     echo "synth $build: $(elapsed "$start") s" | tee -a "$summary"
-    gate_tests "$build" "$dir"
-  else
-    echo "FAIL synth $build, see $dir" | tee -a "$summary"
-    status=1
   fi
+  gate_tests "$build" "$dir"
 done
 
 "$home/pnr/figures.py" "$out" | tee "$out/figures.txt" || status=1

@@ -1,4 +1,4 @@
-# Layout of one unit of one build on ASAP7, for the stock flow
+# Layout of one top, or of one unit laid out alone, on ASAP7 for the stock flow
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_UNIT)
@@ -26,7 +26,8 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 5 5
 
-# Units have up to a few thousand ports, which fit the die edge only with a pin on every track
+# A unit laid out alone can have a few thousand ports, which fit the die edge only with a pin on
+# every track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Repair aims a little past zero at both corners, so the routed netlist keeps its slack

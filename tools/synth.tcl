@@ -134,10 +134,9 @@ close $channel
 
 # Paths between units
 #
-# The layouts of make pnr take one unit each, so a path that leaves one unit for another is timed
-# only here. A unit is an instance of cal_top in the planner builds and of the top itself in the
-# decoder, and each clock gate counts as one. For every unit we report the worst path that starts
-# in it and ends in another.
+# A unit is an instance of cal_top in the planner builds and of the top itself in the decoder, and
+# each clock gate counts as one. For every unit we report the worst path that starts in it and ends
+# in another, with ideal clocks and estimated wires. The whole-top layouts time these paths again.
 set units {}
 foreach cell [concat $flops $macros $clock_gates] {
   set parts [split [get_full_name $cell] .]

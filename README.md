@@ -137,7 +137,7 @@ make test        # unit and top-level tests only
 make synth       # synthesis and timing of both planner builds and the decoder, slow corner
 make formal      # bounded proofs of the planner's budget engine and of the decoder
 make coverage    # line and branch coverage and cover points of each block, with its own figure
-make pnr         # layout, routed equivalence and gate-level tests of both blocks, outside CI
+make pnr         # layout of each whole top, routed equivalence and gate-level tests, outside CI
 make mutant-proofs # equivalence proofs of the mutants that no test can kill, outside CI
 make polar-sweep # fixed-point loss and early stop of the decoder's model, outside CI
 ```
@@ -169,25 +169,23 @@ reduced build is one tick of its one cell.
 | Clock enables of the gated units over 1,000 slots without occasions, eight cells at 53,125 cycles a slot | 0.262% for the union, emitter and feedback, 0.196% store, 0 for the rest (the calendar's stamp counter steps in 2.9%) | under 1% | `make test` (`idle_slots`) |
 | Hash engine, candidates per cycle over small descriptors with changing N and Mmax, over descriptors of one candidate each and over the target 1 mix, with no idle cycle in any batch | 0.916, 0.838 and 0.976 | one item (candidate or set-end marker) a cycle | `make test` (hash unit bench, `throughput_small`, `throughput_single` and `throughput_target1`, seed 1) |
 | Worst setup slack at the slow corner, 425 MHz, flagship and reduced, with ideal clocks | +123 ps and +269 ps, and +48 ps and +99 ps by the layout estimate (commit c8cd2f6) | 0 or more | `make synth` |
-| Worst path from one unit into another, which no unit layout times | +629 ps and +643 ps (commit c8cd2f6) | 0 or more | `make synth` (`crossing.txt`) |
+| Worst path from one unit into another at synthesis, with ideal clocks | +629 ps and +643 ps (commit c8cd2f6) | 0 or more | `make synth` (`crossing.txt`) |
 | Flagship size | 147,667 cells, 35,486 flops, 29 RAM macros, 23,141 um² of cells (commit c8cd2f6) | | `make synth` |
 | Mutants | 43 of 44 killed, 1 waived as equivalent with a reason | at most 2 waived | `make mutants` |
 | RTL line and branch coverage over the test lists, after listed exclusions, and the test plan's cover points | 99.7% of lines, 99.3% of branches, every one of the 24 RTL cover points and of the port covergroup bins hit | 90% | `make coverage` |
 | Admission and rollback in the budget engine with the tracker, two carriers at 16 CCEs per occasion | every bounded proof passes (depths 30 to 44 from reset), and the same properties hold in random simulation | | `make formal` |
-| Layout of each unit of both builds | 14 of 14 unit layouts pass: every net routed, no router violation, positive setup and hold slack at the slow and fast corners, and every routed unit proved equal to its RTL (the configuration store laid out on the sources of commit 8e874c1 and the emitter on those of e09a7e1, and the other five units on those of 6e3a04f and 1657b55, the RTL of every unit being the same as this commit's) | | `make pnr` |
+| Layout of the whole flagship, slow and fast corners on the extracted routed design | every net routed, no router violation, worst setup slack +608.7 ps (slow corner), worst hold slack +17.6 ps (fast corner), 162,027 cells and 24,455.9 um² of cells | 0 or more | `make pnr` |
+| Layout of the whole reduced build, as above | every net routed, no router violation, worst setup slack +628.0 ps (slow corner), worst hold slack +18.1 ps (fast corner), 108,315 cells and 15,944.1 um² of cells | 0 or more | `make pnr` |
 | Gate-level tests of the synthesized netlists, one top-level test and a start from unknown values | pass in both builds (commit e09a7e1) | | `make pnr` (gate-level step) |
 
-`make pnr` lays out each of the seven units of both builds on its own, from one config
-(`pnr/config.mk`) and one SDC (`syn/cal.sdc`), because both builds are past 40,000 cells at
-synthesis while every unit stays under 40,000 (the largest, the flagship tracker, has 38,577).
-Reduced sizes were no option, because the reduced build is already the smallest configuration of the
-RTL. The logic of `cal_top` and the wires between units are not laid out, and the port budget of
-a unit layout does not bound a path from one unit to another. Each unit may spend 70% of the cycle
-less the uncertainty on its side of such a path, 3,094 ps for both sides before the wire. Paths
-between units, and those through the top's own logic such as the clock-gate enables, are therefore
-timed only by `make synth`, with ideal clocks and wires estimated by fan-out, and get no hold or
-fast-corner check. `pnr/README.rst` has the flow and the figures, and the open points, this one
-among them, are listed in `doc/known_issues.rst`.
+`make pnr` lays out each build whole, from one config (`pnr/config.mk`) and one SDC
+(`syn/cal.sdc`). Both builds are past 40,000 cells, and we take the requirements' option of a
+whole layout over reduced sizes or unit layouts. The layout therefore holds the logic of `cal_top`,
+the clock gates with their gated trees and every wire between units, and the paths from one unit
+into another are timed for setup and hold at both corners. The synthesis figure of those paths
+(`crossing.txt`) is still reported by `make synth`. EQUIVALENCE-TEXT `pnr/README.rst` has the flow,
+the checks of the layout and the figures, and the open points are listed in
+`doc/known_issues.rst`.
 
 ### Polar decoder
 
@@ -208,32 +206,29 @@ among them, are listed in `doc/known_issues.rst`.
 | The second configuration (list size 4, 8 elements per path, 2 sizes, 4 RNTIs, 6-bit channel LLRs, 11-bit metrics, 10-bit limits) against the model at that configuration | 9 lines pass, among them 900 random jobs and all 681 independent codewords, each decoded to its payload | | `make test` (`polar_decoder_l4`) |
 | Builds that elaboration must refuse (three sizes, a limit as wide as the metric, port records of another configuration, a response whose `sizes_decoded` alone differs, a core and a schedule with the shipped records at N = 32) | 6 of 6 refused with their messages | all | `make lint` |
 | Worst setup slack at the slow corner, 425 MHz, with ideal clocks and registered APB read data (the worst path was `paddr` to `prdata` at +174 ps before) | +226 ps, +2 ps by the layout estimate (commit c8cd2f6) | 0 or more | `make synth` |
-| Worst path from one unit into another, which no unit layout times | +714 ps (commit c8cd2f6) | 0 or more | `make synth` (`crossing.txt`) |
+| Worst path from one unit into another at synthesis, with ideal clocks | +714 ps (commit c8cd2f6) | 0 or more | `make synth` (`crossing.txt`) |
 | Size | 328,559 cells, 57,681 flops, 2 RAM macros (`fakeram_256x64`), 3 clock gates, 46,580 um² of cells (commit c8cd2f6) | | `make synth` |
 | Mutants of the intake, search, output and core | 30 rows: 27 killed, M83 proved equivalent, M67 and M73 waived with their reasons | at most 2 waived | `make mutants`, `make mutant-proofs` (M83) |
 | RTL line and branch coverage over the decoder's test lists, after listed exclusions, and the test plan's cover points | 100% of lines (1,417 of 1,417) and of branches (549 of 549) after 9 exclusions, all 21 RTL cover points and the 24 bins of the port covergroups hit | 90% | `make coverage` |
 | Lazy copy, list size, pass flags and RNTI masks, and progress of the core at N = 8 with two and four paths, request order and buffer ownership across intake, search and output | 8 bounded proofs pass (depths 20 to 48 from reset, each with its reason in `dv/formal/README.rst`), their covers are reached, and the same properties hold in random simulation at N = 8 and 16 | | `make formal` |
-| Layout of the core at full size, the search, rate recovery, intake, output and registers | 6 of 6 pass: every net routed, no router violation, setup slack at least +197 ps and hold slack at least +30 ps at the slow and fast corners, each routed unit proved equal to its RTL. The core has 294,661 cells and 39,314 um². | | `make pnr` |
+| Layout of the whole decoder, slow and fast corners on the extracted routed design | every net routed, no router violation, worst setup slack +223.2 ps (slow corner), worst hold slack +14.5 ps (fast corner), 372,618 cells and 50,268.4 um² of cells | 0 or more | `make pnr` |
 | Gate-level tests of the synthesized decoder, `random` with 100 jobs and a start from unknown values | pass: 100 responses and every counter equal to the model's, every control output known for 200 cycles after reset (commit c8cd2f6) | | `make pnr` (gate-level step) |
 
-`make pnr` lays out the decoder in six parts from the same config and SDC as the planner, its core
-whole at full size, because the decoder is past 40,000 cells. The core was laid out on commit
-6e3a04f and its routed netlist proved equal to the RTL of 1657b55, and the other five parts were
-laid out on 1657b55. Read from the diff, the RTL of this commit differs from 1657b55 only in
-elaboration checks of the top and of the core, a type default of the schedule, unused package
-constants and comments. The logic of `cal_polar_decoder` and the wires between its units are not
-laid out, so paths between units, the 5,000 table wires from the search to the core among them,
-and the clock-gate enables are timed only by `make synth`, as for the planner. `pnr/README.rst`
-has the flow and the figures.
+`make pnr` lays out the decoder whole as well, from the same config and SDC as the planner. The
+handshake masks, the clock gates and the wires between units, the 5,000 table wires from the
+search to the core among them, are routed and timed at both corners. EQUIVALENCE-TEXT
+`pnr/README.rst` has the flow and the figures.
 
 ## Release
 
-The planner is at release 1.0. Every feature listed for it is built, `make pnr` passes for all
-fourteen unit layouts (paths between units are timed by synthesis only, a listed open point), and
-the known-issues list holds no missing feature, hang or data corruption for it.
+The planner is at release 1.0. Every feature listed for it is built, and both builds are laid out
+whole with every net routed, no router violation and positive setup and hold slack at both corners
+(`make pnr`). EQUIVALENCE-TEXT The known-issues list holds no missing feature, hang or data
+corruption for it.
 
 The polar decoder is at release 1.0. Every feature listed for it is built and tested at its own
-top level, its coverage, proofs and mutants are in `make ci`, `make pnr` passes for its six
-layouts and its gate-level tests, and the known-issues list holds no missing feature, hang or data
-corruption for it. Its early-stop target is missed, with the best figures above and in
+top level, and its coverage, proofs and mutants are in `make ci`. It is laid out whole with every
+net routed, no router violation and positive setup and hold slack at both corners (`make pnr`),
+and its gate-level tests passed on the synthesized decoder of commit c8cd2f6. EQUIVALENCE-TEXT The
+known-issues list holds no missing feature, hang or data corruption for it. Its early-stop target is missed, with the best figures above and in
 `doc/known_issues.rst`.

@@ -13,8 +13,8 @@ set_clock_uncertainty -setup 100 [get_clocks clk]
 # The neighbouring blocks take 30% of the cycle on each side, which leaves 70% for the logic
 # between a port and our first or last flop. The minimum delays stand for the shortest path on the
 # other side of a pin (a neighbour flop with no logic in between), so hold is checked at the ports.
-# make pnr lays each unit out alone under the same budget, which does not bound a path from one
-# unit to another. Those paths are timed only when a whole top is synthesized.
+# A unit laid out alone gets the same budget, which does not bound a path from one unit to another,
+# so such paths are signed off only in the layout of the whole top.
 set input_max [expr {0.30 * $clock_period}]
 set input_min 50
 set output_max [expr {0.30 * $clock_period}]
@@ -38,9 +38,9 @@ set_load 2.0 $data_outputs
 # Reset
 #
 # At a top, rst_n is the asynchronous pin. It clears the synchronizer at once and leaves it through
-# two flops, so no path from the pin is timed. A unit gets the synchronized reset, which fans out
-# to thousands of flops and is buffered only at placement. We therefore leave it untimed in
-# synthesis and time its recovery and removal in the layout, where CAL_LAYOUT is set.
+# two flops, so no path from the pin is timed. A unit laid out alone gets the synchronized reset,
+# which fans out to thousands of flops and is buffered only at placement. We therefore leave it
+# untimed in synthesis and time its recovery and removal in the layout, where CAL_LAYOUT is set.
 if {[llength $mode_port] > 0 || ![info exists ::env(CAL_LAYOUT)]} {
   set_false_path -from $reset_port
 }

@@ -57,8 +57,8 @@ Performance and implementation
      - Its worst path runs from the feedback unit's registered kept-candidate hit
        (``kept_count_hit_q``) into the carry chain of the kept-candidate counter. The estimate
        moves by tens of ps from one synthesis to the next with no change of the unit (22 ps at
-       ``ee51e5c``, 0 to 68 ps over earlier runs), and the routed feedback layout meets the clock
-       by 278 ps (``make pnr``, commit ``1657b55``).
+       ``ee51e5c``, 0 to 68 ps over earlier runs). The routed layout of the whole flagship meets
+       the clock by 608.7 ps at the slow corner (``make pnr``).
    * - Lateness relies on the calendar's stamp counter and on one decision event per popped tick,
        in order.
      - These are checked by assertions only.
@@ -89,26 +89,12 @@ Layout
        words, so only the gate-level tests and the RAM bench see the difference. The tracker and
        budget engine clear their valid flops and pointers at reset, and the emitter rewrites its
        bitmaps with writes alone.
-   * - Paths from one unit into another, and through the logic of ``cal_top`` to the clock-gate
-       enables, are timed only by synthesis, for setup at the slow corner with ideal clocks. The
-       logic of ``cal_top`` and the wires between units are not laid out.
-     - Both builds are past 40,000 cells, so each unit is laid out alone on the ungated clock, with
-       30% of the cycle as delay at every port. The two sides of a path between units may then take
-       3,094 ps together, 131% of the cycle, before the wire. ``make synth`` (commit ``c8cd2f6``)
-       keeps at least 629 ps on every path from one unit into another in the flagship and 643 ps
-       in the reduced build, and 48 ps and 99 ps on the whole top by the layout estimate. No hold
-       or fast-corner check covers these paths. A port budget that adds up to one cycle made most
-       unit layouts miss the clock (``pnr/README.rst``), so covering these paths needs registered
-       unit borders or a layout of the whole top.
-   * - The reduced budget engine keeps 7.5 ps of hold slack at the fast corner.
-     - Repair aims for 20 ps and stopped short on this unit (``make pnr``, commit ``ee51e5c``),
-       where the release layout kept 22 ps. The slack is positive, so the layout passes, but it
-       leaves little room for the wires between units that are not laid out.
    * - The fast corner times the memories with slow-corner data.
-     - The platform's memories have a single Liberty view.
-   * - Equivalence is proved unit by unit, and the gate-level tests are functional.
-     - The top level is not proved. The gate-level tests run without timing, with our own models of
-       the memories.
+     - The platform's memories have a single Liberty view. The flagship's worst hold path at the
+       fast corner ends at a pin of the configuration store's macro, so its margin rests on
+       slow-corner data.
+
+EQUIVALENCE-TEXT
 
 Verification
 ~~~~~~~~~~~~
@@ -317,21 +303,6 @@ Implementation
        read registers of the same edge.
      - The clock gate is a black box in that check. The gate latches its enable while the clock is
        low, so the enable settles before the edge it gates. The planner shows the same warnings.
-   * - Paths from one unit into another, and through the logic of ``cal_polar_decoder`` to the
-       clock-gate enables, are timed only by synthesis, as in the planner. The top's logic and the
-       wires between units are not laid out.
-     - The decoder is past 40,000 cells, so each unit is laid out alone with 30% of the cycle at
-       every port, and the two sides of a path between units may take 131% of the cycle. Among
-       these paths are the 5,000 table wires from the search to the core. ``make synth`` (commit
-       ``c8cd2f6``) keeps at least 714 ps on every path from one unit into another, and the layout
-       estimate leaves 2 ps on the path from the core's idle term through the top's enable logic to
-       ``unit_clk_en[2]``, logic that no unit layout contains. A port budget that adds up to one
-       cycle missed the clock in most decoder units too (``pnr/README.rst``).
-   * - The decoder's core was laid out on commit ``6e3a04f``.
-     - A proof of equivalence carries its routed netlist to the RTL of ``1657b55``. The other
-       decoder units were laid out on ``1657b55``. Read from the diff, the RTL of the release
-       differs from ``1657b55`` only in elaboration checks of the top and of the core, a type
-       default of the schedule, unused package constants and comments.
    * - The decoder's gate-level test is a 100-job random run.
      - ``clean_set`` had not ended after 17 minutes on the netlist and runs on the RTL only.
    * - ``rsp`` is unknown after reset until the first response fills an entry.
@@ -345,6 +316,8 @@ Implementation
      - No port takes or offers a transfer while the pin or its synchronized copy holds reset, as
        the specification states, so the pin masks the registered ``pready``. ``prdata`` and
        ``pslverr`` leave from flops.
+
+EQUIVALENCE-TEXT
 
 Verification
 ~~~~~~~~~~~~
@@ -440,3 +413,14 @@ Both blocks
        The cause was not found. At the higher figure a run is above the 180
        processor minutes aimed at, so that a two-core machine ends well inside CI's limit
        (``tools/README.rst``).
+   * - Hold slack at the fast corner is below the 20 ps that repair aims for, in all three tops.
+     - Repair stops short of its margin at the fast corner: the decoder keeps 14.5 ps, the
+       flagship 17.6 ps and the reduced build 18.1 ps (``make pnr``). The slack is positive, so the
+       layout check accepts it, but little is left for a later change of the RTL or the layout.
+   * - The gate-level tests are functional, and they run on the synthesized netlist, not the
+       routed one.
+     - They run without timing on the typical-corner cell models, with our own models of the
+       memories. The clock tree, buffers and repair cells of the layout are not simulated.
+   * - The fanout count of the layout check holds no limit.
+     - ASAP7 gives no fanout limit and ``syn/cal.sdc`` sets none, so the count stays at zero
+       whatever the fanout.

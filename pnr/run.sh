@@ -143,8 +143,11 @@ for build in $BUILDS; do
       continue
     fi
     # shellcheck disable=SC2086
-    if (cd "$src" && "$PNR_EQUIV_RUN" "$unit" "rtl/$build.f" "$parameters" "$netlist" \
-        "$dir/synth/stages" "$dir/equiv" "$PNR_JOBS" $PNR_EQUIV_LIBS); then
+    scope=unit
+    [ "$unit" = "cal_$build" ] && scope=top
+    if (cd "$src" && "$PNR_EQUIV_RUN" "$scope" "$unit" "rtl/$build.f" "$parameters" \
+        "$dir/synth/$unit.v" "$netlist" "$dir/synth/stages" "$dir/equiv" "$PNR_JOBS" \
+        $PNR_EQUIV_LIBS); then
       echo "PASS equiv $build $unit: $(elapsed "$start") s" | tee -a "$summary"
     else
       echo "FAIL equiv $build $unit: $(elapsed "$start") s, see $dir/equiv" | tee -a "$summary"

@@ -94,8 +94,6 @@ Layout
        fast corner ends at a pin of the configuration store's macro, so its margin rests on
        slow-corner data.
 
-EQUIVALENCE-TEXT
-
 Verification
 ~~~~~~~~~~~~
 
@@ -317,8 +315,6 @@ Implementation
        the specification states, so the pin masks the registered ``pready``. ``prdata`` and
        ``pslverr`` leave from flops.
 
-EQUIVALENCE-TEXT
-
 Verification
 ~~~~~~~~~~~~
 
@@ -421,6 +417,17 @@ Both blocks
        routed one.
      - They run without timing on the typical-corner cell models, with our own models of the
        memories. The clock tree, buffers and repair cells of the layout are not simulated.
+   * - The proof of a whole top against its RTL runs without the control rule of the equivalence
+       check, and from a reset.
+     - With the rule on, no run gave a proof. The decoder and the reduced build stopped at the reset
+       synchronizer's last stage with no answer, and the flagship found no relation in its budget
+       (``tools/README.rst`` lists the settings tried). Glitches on clock and reset nets are
+       therefore looked for only by the second proof, which pairs every register of the routed
+       netlist with the synthesized one and keeps the rule. The clock gates and the test-mode
+       multiplexer in front of the clears come from synthesis without that check. The proof
+       against the RTL starts from four cycles of ``rst_n`` low, where a unit laid out alone is
+       proved from any power-up state, because synthesis of a top drops registers that are
+       constant from reset on.
    * - The fanout count of the layout check holds no limit.
      - ASAP7 gives no fanout limit and ``syn/cal.sdc`` sets none, so the count stays at zero
        whatever the fanout.

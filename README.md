@@ -174,16 +174,20 @@ reduced build is one tick of its one cell.
 | Mutants | 43 of 44 killed, 1 waived as equivalent with a reason | at most 2 waived | `make mutants` |
 | RTL line and branch coverage over the test lists, after listed exclusions, and the test plan's cover points | 99.7% of lines, 99.3% of branches, every one of the 24 RTL cover points and of the port covergroup bins hit | 90% | `make coverage` |
 | Admission and rollback in the budget engine with the tracker, two carriers at 16 CCEs per occasion | every bounded proof passes (depths 30 to 44 from reset), and the same properties hold in random simulation | | `make formal` |
-| Layout of the whole flagship, slow and fast corners on the extracted routed design | every net routed, no router violation, worst setup slack +608.7 ps (slow corner), worst hold slack +17.6 ps (fast corner), 162,027 cells and 24,455.9 um² of cells | 0 or more | `make pnr` |
-| Layout of the whole reduced build, as above | every net routed, no router violation, worst setup slack +628.0 ps (slow corner), worst hold slack +18.1 ps (fast corner), 108,315 cells and 15,944.1 um² of cells | 0 or more | `make pnr` |
-| Gate-level tests of the synthesized netlists, one top-level test and a start from unknown values | pass in both builds (commit e09a7e1) | | `make pnr` (gate-level step) |
+| Layout of the whole flagship, slow and fast corners on the extracted routed design | every net routed, no router violation, worst setup slack +608.7 ps (slow corner), worst hold slack +17.6 ps (fast corner), 162,027 cells and 24,455.9 um² of cells (commit b47c333) | 0 or more | `make pnr` |
+| Layout of the whole reduced build, as above | every net routed, no router violation, worst setup slack +628.0 ps (slow corner), worst hold slack +18.1 ps (fast corner), 108,315 cells and 15,944.1 um² of cells (commit b47c333) | 0 or more | `make pnr` |
+| Equivalence of each routed build, against its RTL from a reset and register by register against its synthesized netlist | both proofs pass in both builds (commit b47c333) | | `make pnr` (equivalence step) |
+| Gate-level tests of the synthesized netlists, one top-level test and a start from unknown values | pass in both builds: 1,695 and 1,501 checks, every watched output known for 200 cycles after reset (commit b47c333) | | `make pnr` (gate-level step) |
 
 `make pnr` lays out each build whole, from one config (`pnr/config.mk`) and one SDC
 (`syn/cal.sdc`). Both builds are past 40,000 cells, and we take the requirements' option of a
 whole layout over reduced sizes or unit layouts. The layout therefore holds the logic of `cal_top`,
 the clock gates with their gated trees and every wire between units, and the paths from one unit
 into another are timed for setup and hold at both corners. The synthesis figure of those paths
-(`crossing.txt`) is still reported by `make synth`. EQUIVALENCE-TEXT `pnr/README.rst` has the flow,
+(`crossing.txt`) is still reported by `make synth`. Each routed build is proved equal to its RTL
+from a reset, and register by register to the netlist it was laid out from. The first proof runs
+without the equivalence check's rule for glitches on clock and reset nets, which gives no answer at
+the reset synchronizer, and the second keeps it. `pnr/README.rst` has the flow,
 the checks of the layout and the figures, and the open points are listed in
 `doc/known_issues.rst`.
 
@@ -211,24 +215,28 @@ the checks of the layout and the figures, and the open points are listed in
 | Mutants of the intake, search, output and core | 30 rows: 27 killed, M83 proved equivalent, M67 and M73 waived with their reasons | at most 2 waived | `make mutants`, `make mutant-proofs` (M83) |
 | RTL line and branch coverage over the decoder's test lists, after listed exclusions, and the test plan's cover points | 100% of lines (1,417 of 1,417) and of branches (549 of 549) after 9 exclusions, all 21 RTL cover points and the 24 bins of the port covergroups hit | 90% | `make coverage` |
 | Lazy copy, list size, pass flags and RNTI masks, and progress of the core at N = 8 with two and four paths, request order and buffer ownership across intake, search and output | 8 bounded proofs pass (depths 20 to 48 from reset, each with its reason in `dv/formal/README.rst`), their covers are reached, and the same properties hold in random simulation at N = 8 and 16 | | `make formal` |
-| Layout of the whole decoder, slow and fast corners on the extracted routed design | every net routed, no router violation, worst setup slack +223.2 ps (slow corner), worst hold slack +14.5 ps (fast corner), 372,618 cells and 50,268.4 um² of cells | 0 or more | `make pnr` |
-| Gate-level tests of the synthesized decoder, `random` with 100 jobs and a start from unknown values | pass: 100 responses and every counter equal to the model's, every control output known for 200 cycles after reset (commit c8cd2f6) | | `make pnr` (gate-level step) |
+| Layout of the whole decoder, slow and fast corners on the extracted routed design | every net routed, no router violation, worst setup slack +223.2 ps (slow corner), worst hold slack +14.5 ps (fast corner), 372,618 cells and 50,268.4 um² of cells (commit b47c333) | 0 or more | `make pnr` |
+| Gate-level tests of the synthesized decoder, `random` with 100 jobs and a start from unknown values | pass: 100 responses and every counter equal to the model's, every control output known for 200 cycles after reset (commit b47c333) | | `make pnr` (gate-level step) |
+| Equivalence of the routed decoder, against its RTL from a reset and register by register against its synthesized netlist | both proofs pass, in 392 s and 26 s (commit b47c333) | | `make pnr` (equivalence step) |
 
 `make pnr` lays out the decoder whole as well, from the same config and SDC as the planner. The
 handshake masks, the clock gates and the wires between units, the 5,000 table wires from the
-search to the core among them, are routed and timed at both corners. EQUIVALENCE-TEXT
+search to the core among them, are routed and timed at both corners. The routed decoder passes the
+same two proofs as the planner builds.
 `pnr/README.rst` has the flow and the figures.
 
 ## Release
 
 The planner is at release 1.0. Every feature listed for it is built, and both builds are laid out
 whole with every net routed, no router violation and positive setup and hold slack at both corners
-(`make pnr`). EQUIVALENCE-TEXT The known-issues list holds no missing feature, hang or data
-corruption for it.
+(`make pnr`). Both routed builds are proved equal to their RTL, and both synthesized builds pass
+their gate-level tests. The known-issues list holds no missing feature, hang or data corruption
+for it.
 
 The polar decoder is at release 1.0. Every feature listed for it is built and tested at its own
 top level, and its coverage, proofs and mutants are in `make ci`. It is laid out whole with every
 net routed, no router violation and positive setup and hold slack at both corners (`make pnr`),
-and its gate-level tests passed on the synthesized decoder of commit c8cd2f6. EQUIVALENCE-TEXT The
+the routed decoder is proved equal to its RTL, and the synthesized decoder passes its gate-level
+tests. The
 known-issues list holds no missing feature, hang or data corruption for it. Its early-stop target is missed, with the best figures above and in
 `doc/known_issues.rst`.

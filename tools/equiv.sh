@@ -33,11 +33,10 @@ gatesyn ref --top "$name" "${parameter_flags[@]}" -D CAL_ASAP7_MACROS -D CAL_ASA
 
 lib_list=$(printf "'%s', " "${libs[@]}")
 
-# A top starts from its reset. Its synthesis drops registers that are constant from reset on, and
-# the control rule stops at the reset synchronizer's last stage with no answer (control-hazard,
-# "has no partner of its own in the golden") in every setting that keeps the rule. The rule is
-# therefore off for the top against its RTL, and the layout is checked with it on against the
-# synthesized netlist below.
+# A top starts from its reset, because its synthesis drops registers that are constant from reset
+# on. With the control rule on, no proof of a top against its RTL came to an answer (the decoder and
+# the reduced build stop at the reset synchronizer's last stage with a control-hazard). The rule is
+# therefore off here, and the layout is checked with it on against the synthesized netlist below.
 top_keys=
 budget=1800
 if [ "$scope" = top ]; then
@@ -65,8 +64,8 @@ report_json: 'rtl.json'
 $top_keys
 JOB
 
-# The layout keeps every register of the synthesized netlist, so the second proof pairs them one
-# to one with the control rule on
+# The layout keeps the registers of the synthesized netlist and their names, so the second proof
+# pairs them one to one with the control rule on
 cat > "$out/layout.yaml" <<JOB
 input_paths:
   - ['in/synthesized.v', 'in/ref.v.boxes']

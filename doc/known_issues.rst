@@ -58,7 +58,7 @@ Performance and implementation
        (``kept_count_hit_q``) into the carry chain of the kept-candidate counter. The estimate
        moves by tens of ps from one synthesis to the next with no change of the unit (22 ps at
        ``ee51e5c``, 0 to 68 ps over earlier runs). The routed layout of the whole flagship meets
-       the clock by 608.7 ps at the slow corner (``make pnr``).
+       the clock by 608.7 ps at the slow corner (``make pnr``, commit ``b47c333``).
    * - Lateness relies on the calendar's stamp counter and on one decision event per popped tick,
        in order.
      - These are checked by assertions only.
@@ -411,7 +411,7 @@ Both blocks
        (``tools/README.rst``).
    * - Hold slack at the fast corner is below the 20 ps that repair aims for, in all three tops.
      - Repair stops short of its margin at the fast corner: the decoder keeps 14.5 ps, the
-       flagship 17.6 ps and the reduced build 18.1 ps (``make pnr``). The slack is positive, so the
+       flagship 17.6 ps and the reduced build 18.1 ps (``make pnr``, commit ``b47c333``). The slack is positive, so the
        layout check accepts it, but little is left for a later change of the RTL or the layout.
    * - The gate-level tests are functional, and they run on the synthesized netlist, not the
        routed one.

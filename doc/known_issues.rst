@@ -403,8 +403,8 @@ Both blocks
      - Reason
    * - The processor time of ``.ci/run`` varies by about a factor of two between runs of nearly the
        same sources on machines of the same kind.
-     - The passing run of these sources took 94 processor minutes (13 min 7 s of wall time on
-       eight cores), the one before it 86 minutes (12 min 31 s) with two tests fewer, and an
+     - The passing run of these tests took 94 processor minutes (13 min 7 s of wall time on
+       eight cores) and a later one 136 minutes (20 min 5 s), the one before it 86 minutes (12 min 31 s) with two tests fewer, and an
        earlier one 186 minutes (25 min 42 s), with the same tool versions and a few tests fewer.
        The cause was not found. At the higher figure a run is above the 180
        processor minutes aimed at, so that a two-core machine ends well inside CI's limit

@@ -13,6 +13,7 @@ proc layout_figure {checks name script} {
   set channel [open $checks a]
   puts $channel "$name $value"
   close $channel
+  return $value
 }
 
 # Count of one check_setup test. Its list goes to the failing paths, and a line that is neither a
@@ -87,8 +88,8 @@ foreach {test name} {no_input_delay inputs_without_delay no_output_delay outputs
 # Electrical limits over both corners, and the worst pins of each one that is broken. ASAP7 gives
 # no fanout limit, so that count holds only limits set by an SDC.
 foreach limit {slew capacitance fanout} {
-  layout_figure $checks max_${limit}_violations {sta::max_${limit}_violation_count}
-  if {![catch {sta::max_${limit}_violation_count} count] && $count > 0} {
+  set count [layout_figure $checks max_${limit}_violations {sta::max_${limit}_violation_count}]
+  if {[string is integer -strict $count] && $count > 0} {
     set channel [open $paths a]
     puts $channel "check max_$limit"
     close $channel
